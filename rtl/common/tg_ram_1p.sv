@@ -1,7 +1,7 @@
 // One-port RAM with a registered read, one access a cycle
 module tg_ram_1p #(
-    parameter int unsigned WIDTH = 128,
-    parameter int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH  = 128,
+    parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
@@ -19,10 +19,12 @@ module tg_ram_1p #(
   localparam int unsigned TILE_COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned ROW_SEL_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
   localparam bit USE_MACRO = (WIDTH * DEPTH > 4096);
+`else
+  localparam bit USE_MACRO = 1'b0;
 `endif
 
-`ifdef TG_RAM_MACROS
   if (USE_MACRO) begin : g_macro
+`ifdef TG_RAM_MACROS
     logic [TILE_ROWS-1:0][TILE_COLS*MACRO_WIDTH-1:0] tile_rdata;
     logic [TILE_COLS*MACRO_WIDTH-1:0] wdata_padded;
     logic [ROW_SEL_W-1:0] row_sel;
@@ -55,10 +57,8 @@ module tg_ram_1p #(
     end
 
     assign ram_rdata = tile_rdata[row_sel_q][WIDTH-1:0];
-  end else begin : g_flops
-`else
-  begin : g_flops
 `endif
+  end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin

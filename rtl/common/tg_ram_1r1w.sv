@@ -1,7 +1,7 @@
 // Two-port RAM, one write and one registered read a cycle
 module tg_ram_1r1w #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 128,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 128,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
@@ -20,10 +20,12 @@ module tg_ram_1r1w #(
   localparam int unsigned TILE_COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned ROW_SEL_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
   localparam bit USE_MACRO = (WIDTH * DEPTH > 4096);
+`else
+  localparam bit USE_MACRO = 1'b0;
 `endif
 
-`ifdef TG_RAM_MACROS
   if (USE_MACRO) begin : g_macro
+`ifdef TG_RAM_MACROS
     logic [TILE_ROWS-1:0][TILE_COLS*MACRO_WIDTH-1:0] tile_rdata;
     logic [TILE_COLS*MACRO_WIDTH-1:0] wdata_padded;
     logic [ROW_SEL_W-1:0] wrow_sel;
@@ -62,10 +64,8 @@ module tg_ram_1r1w #(
     end
 
     assign ram_rdata = tile_rdata[rrow_sel_q][WIDTH-1:0];
-  end else begin : g_flops
-`else
-  begin : g_flops
 `endif
+  end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
