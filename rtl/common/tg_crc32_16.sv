@@ -13,10 +13,11 @@ module tg_crc32_16 (
   logic [16:0][31:0] crc_after;
 
   always_comb begin
+    logic [31:0] value;
+    value = crc_in;
     crc_after[0] = crc_in;
     for (int byte_index = 0; byte_index < 16; byte_index++) begin
-      logic [31:0] value;
-      value = crc_after[byte_index] ^ {24'd0, crc_data[byte_index*8+:8]};
+      value = value ^ {24'd0, crc_data[byte_index*8+:8]};
       for (int bit_index = 0; bit_index < 8; bit_index++) begin
         value = value[0] ? ((value >> 1) ^ POLY_REFLECTED) : (value >> 1);
       end
