@@ -1,0 +1,168 @@
+// Receive MAC of one port. It finds frames in the XGMII-style word stream,
+// realigns lane-0 starts so frame byte 0 sits in lane 0, stamps the start of
+// frame and checks length, code and FCS. Every beat leaves one cycle after
+// its word except an eop beat, which waits one more cycle for its verdict.
+module tg_rx_mac
+  import tg_pkg::*;
+#(
+    parameter int unsigned PORT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Per-port settings: ctl acts at once, cfg is taken at SOF
+    input tg_port_ctl_t ctl,
+    // Only speed, MTU and RX compensation matter on the receive side
+    // verilator lint_off UNUSEDSIGNAL
+    input tg_port_cfg_t cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic init_done,
+
+    // Time of the current cycle at this port
+    input tg_time_t time_now,
+
+    // PCS receive
+    input logic pcs_rx_valid,
+    input tg_xgmii_t pcs_rx_word,
+
+    // Frame stream to the parser and buffer manager: a header beat
+    // (tg_hdr_t in data), then data beats; valid only, never stalled
+    output logic rx_beat_valid,
+    output tg_beat_t rx_beat,
+    output logic [CYCLE_W-1:0] rx_sof_cycle,
+
+    output tg_rx_evt_t rx_stat_evt
+);
+
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  // Port number, kept for the instance name only
+  // verilator lint_off UNUSEDPARAM
+  localparam int unsigned PORT_INDEX = PORT;
+  // verilator lint_on UNUSEDPARAM
+
+  // MTU registered once; a frame uses the settings of the cycle before /S/
+  logic [LEN_W-1:0] cfg_mtu_q;
+  logic rx_block;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_mtu_q <= LEN_W'(MTU_MIN);
+    end else begin
+      if (cfg.mtu < LEN_W'(MTU_MIN)) begin
+        cfg_mtu_q <= LEN_W'(MTU_MIN);
+      end else if (cfg.mtu > LEN_W'(MTU_MAX)) begin
+        cfg_mtu_q <= LEN_W'(MTU_MAX);
+      end else begin
+        cfg_mtu_q <= cfg.mtu;
+      end
+    end
+  end
+
+  assign rx_block = !ctl.enable || ctl.soft_reset || !init_done;
+
+  // Decode and stamp
+  logic dec_start_lane8;
+  logic [DATA_W-1:0] stamp_hdr_data;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic [QUEUE_INDEX_W-1:0] queue_windex;
+  logic [1:0] dec_queue_write;
+  tg_beat_t [1:0] dec_queue_beat;
+  logic dec_crc_valid;
+  logic dec_crc_last;
+  logic dec_crc_eop_slot;
+  logic [DATA_W-1:0] dec_crc_data;
+  logic [NBYTES_W-1:0] dec_crc_nbytes;
+  logic dec_crc_code_err;
+  logic dec_crc_runt;
+  logic dec_crc_oversize;
+  logic [LEN_W-1:0] dec_crc_len;
+
+  tg_rx_decode #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_decode (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_block(rx_block),
+      .cfg_mtu(cfg_mtu_q),
+      .pcs_rx_valid(pcs_rx_valid),
+      .pcs_rx_word(pcs_rx_word),
+      .dec_start_lane8(dec_start_lane8),
+      .stamp_hdr_data(stamp_hdr_data),
+      .queue_count(queue_count),
+      .dec_queue_write(dec_queue_write),
+      .dec_queue_beat(dec_queue_beat),
+      .dec_crc_valid(dec_crc_valid),
+      .dec_crc_last(dec_crc_last),
+      .dec_crc_eop_slot(dec_crc_eop_slot),
+      .dec_crc_data(dec_crc_data),
+      .dec_crc_nbytes(dec_crc_nbytes),
+      .dec_crc_code_err(dec_crc_code_err),
+      .dec_crc_runt(dec_crc_runt),
+      .dec_crc_oversize(dec_crc_oversize),
+      .dec_crc_len(dec_crc_len)
+  );
+
+  tg_rx_sof_stamp u_sof_stamp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_speed(cfg.speed),
+      .cfg_rx_comp(cfg.rx_comp),
+      .time_sec_low(time_now.sec[31:0]),
+      .time_ns(time_now.ns),
+      .time_frac(time_now.frac),
+      .time_fr(time_now.fr),
+      .stamp_lane8(dec_start_lane8),
+      .stamp_hdr_data(stamp_hdr_data)
+  );
+
+  // FCS check
+  logic [QUEUE_INDEX_W-1:0] dec_crc_eop_index;
+  logic fcs_patch_valid;
+  logic [QUEUE_INDEX_W-1:0] fcs_patch_index;
+  logic fcs_patch_err;
+
+  assign dec_crc_eop_index = queue_windex + QUEUE_INDEX_W'(dec_crc_eop_slot);
+
+  tg_rx_fcs_check #(
+      .QUEUE_INDEX_W(QUEUE_INDEX_W)
+  ) u_fcs_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dec_crc_valid(dec_crc_valid),
+      .dec_crc_last(dec_crc_last),
+      .dec_crc_eop_index(dec_crc_eop_index),
+      .dec_crc_data(dec_crc_data),
+      .dec_crc_nbytes(dec_crc_nbytes),
+      .dec_crc_code_err(dec_crc_code_err),
+      .dec_crc_runt(dec_crc_runt),
+      .dec_crc_oversize(dec_crc_oversize),
+      .dec_crc_len(dec_crc_len),
+      .fcs_patch_valid(fcs_patch_valid),
+      .fcs_patch_index(fcs_patch_index),
+      .fcs_patch_err(fcs_patch_err),
+      .rx_stat_evt(rx_stat_evt)
+  );
+
+  // Output queue
+  tg_rx_out_queue #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_out_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_write(dec_queue_write),
+      .queue_wbeat(dec_queue_beat),
+      .queue_wcycle(time_now.cycle),
+      .queue_windex(queue_windex),
+      .queue_count(queue_count),
+      .queue_patch(fcs_patch_valid),
+      .queue_patch_index(fcs_patch_index),
+      .queue_patch_err(fcs_patch_err),
+      .rx_beat_valid(rx_beat_valid),
+      .rx_beat(rx_beat),
+      .rx_sof_cycle(rx_sof_cycle)
+  );
+
+endmodule
