@@ -1,0 +1,106 @@
+// Time base invariants
+module tg_time_base_chk
+  import tg_pkg::*;
+(
+    input logic clk,
+    // Reset disables the assertions and clears the checker's own flops
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+    // The checks read only some fields of the controls and the status
+    // verilator lint_off UNUSEDSIGNAL
+    input tg_tb_ctl_t tb_ctl,
+    input tg_tb_stat_t tb_stat,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic pps_out,
+    input tg_time_t port_time[NUM_XPORTS],
+    input logic [NS_W-1:0] counter_ns,
+    input logic [SEC_W-1:0] counter_sec,
+    input logic [SEC_W-1:0] counter_sec_plus,
+    input logic [SEC_W-1:0] counter_sec_minus
+);
+
+  localparam logic [FR_W-1:0] FR_STEP_MAX = FR_W'(256) << STAMP_FRAC_W;
+
+  logic [NUM_XPORTS-1:0] port_same;
+  // verilator lint_off UNUSEDSIGNAL
+  tg_time_t first_port;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign first_port = port_time[0];
+  logic [15:0] pps_high_cycles;
+
+  always_comb begin
+    for (int port = 0; port < NUM_XPORTS; port++) begin
+      port_same[port] = (port_time[port] == port_time[0]);
+    end
+  end
+
+  // Pulse length counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pps_high_cycles <= '0;
+    end else if (!pps_out) begin
+      pps_high_cycles <= '0;
+    end else if (pps_high_cycles != '1) begin
+      pps_high_cycles <= pps_high_cycles + 16'd1;
+    end
+  end
+
+  // Nanoseconds stay below one second everywhere
+  a_counter_ns_range :
+  assert property (@(posedge clk) disable iff (!rst_n) counter_ns < NS_PER_SEC);
+  a_stat_ns_range :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_stat.tod_ns < NS_PER_SEC);
+  a_port_ns_range :
+  assert property (@(posedge clk) disable iff (!rst_n) port_time[0].ns < NS_PER_SEC);
+
+  // Seconds neighbours are kept exact
+  a_sec_plus :
+  assert property (@(posedge clk) disable iff (!rst_n) counter_sec_plus == counter_sec + 48'd1);
+  a_sec_minus :
+  assert property (@(posedge clk) disable iff (!rst_n) counter_sec_minus == counter_sec - 48'd1);
+
+  // Every port sees the same time in the same cycle
+  a_ports_equal :
+  assert property (@(posedge clk) disable iff (!rst_n) &port_same);
+  a_stat_matches_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_stat.tod_sec == port_time[0].sec && tb_stat.tod_ns == port_time[0].ns &&
+      tb_stat.tod_frac[31:16] == port_time[0].frac);
+
+  // Cycle count and free-running time advance every cycle
+  a_cycle_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> first_port.cycle == $past(
+      first_port.cycle
+  ) + 8'd1);
+  a_fr_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (first_port.fr - $past(
+      first_port.fr
+  )) <= FR_STEP_MAX);
+
+  // A 1PPS pulse never outlasts its width, one cycle for a width of zero
+  a_pps_width :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pps_out && tb_ctl.pps_out_cycles != '0 && $stable(
+      tb_ctl.pps_out_cycles
+  )) |-> pps_high_cycles < tb_ctl.pps_out_cycles);
+
+endmodule
+
+bind tg_time_base tg_time_base_chk u_tg_time_base_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tb_ctl(tb_ctl),
+    .tb_stat(tb_stat),
+    .pps_out(pps_out),
+    .port_time(port_time),
+    .counter_ns(u_counter.ns_q),
+    .counter_sec(u_counter.sec_q),
+    .counter_sec_plus(u_counter.sec_plus_q),
+    .counter_sec_minus(u_counter.sec_minus_q)
+);
