@@ -1,0 +1,98 @@
+// Stream handshakes and inject admission rules of tg_cpu_port
+module tg_cpu_port_chk
+  import tg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // Only the fields named in the rules below are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tg_port_ctl_t ctl,
+    input logic s_axis_tready,
+    input logic [DATA_W-1:0] m_axis_tdata,
+    input logic [LANES-1:0] m_axis_tkeep,
+    input logic m_axis_tlast,
+    input logic m_axis_tvalid,
+    input logic m_axis_tready,
+    input logic cpu_ibm_beat_valid,
+    input tg_beat_t cpu_ibm_beat,
+    input logic ibm_cpu_init_done,
+    input tg_event_t lookup_cpu_event,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic cpu_lookup_event_ready
+);
+
+  // Nothing is taken in reset, before init or in soft reset
+  always_comb begin
+    if (!rst_n) begin
+      assert (!s_axis_tready && !cpu_lookup_event_ready)
+      else $error("CPU port ready while in reset");
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ibm_cpu_init_done || ctl.soft_reset |-> !s_axis_tready)
+  else $error("inject stream ready before init or in soft reset");
+
+  // The stream to the CPU holds a beat until it is taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tkeep
+  ) && $stable(
+      m_axis_tlast
+  ))
+  else $error("CPU stream beat changed before it was taken");
+
+  // tkeep is contiguous from lane 0 and full except on a last beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> m_axis_tkeep != '0 && ((m_axis_tkeep & (m_axis_tkeep + 1'b1)) == '0))
+  else $error("CPU stream tkeep not contiguous");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tlast |-> m_axis_tkeep == '1)
+  else $error("CPU stream beat short before tlast");
+
+  // Frames to the buffer manager: header, sop, then data to eop
+  logic in_frame_q;
+  logic expect_sop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame_q   <= 1'b0;
+      expect_sop_q <= 1'b0;
+    end else if (cpu_ibm_beat_valid) begin
+      if (cpu_ibm_beat.hdr) begin
+        in_frame_q   <= 1'b1;
+        expect_sop_q <= 1'b1;
+      end else begin
+        expect_sop_q <= 1'b0;
+        if (cpu_ibm_beat.eop) begin
+          in_frame_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpu_ibm_beat_valid && cpu_ibm_beat.hdr |-> !in_frame_q)
+  else $error("inject header beat inside a frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpu_ibm_beat_valid && !cpu_ibm_beat.hdr |-> in_frame_q &&
+      (cpu_ibm_beat.sop == expect_sop_q))
+  else $error("inject data beat outside a frame or with a wrong sop");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpu_ibm_beat_valid && !cpu_ibm_beat.hdr |-> cpu_ibm_beat.nbytes >= 1 &&
+      cpu_ibm_beat.nbytes <= 16 && (cpu_ibm_beat.eop || cpu_ibm_beat.nbytes == 16))
+  else $error("inject beat byte count");
+
+  // An offered event is always taken, queued or dropped
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_cpu_event.valid |-> cpu_lookup_event_ready)
+  else $error("event not taken");
+
+endmodule
+
+bind tg_cpu_port tg_cpu_port_chk u_cpu_port_chk (.*);
