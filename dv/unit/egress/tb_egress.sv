@@ -1,0 +1,748 @@
+// Egress testbench: stored and cut-through frames through FIFO, editor and framer
+module tb_egress;
+  import tg_pkg::*;
+  import tg_egress_pkg::*;
+  import tg_zlib_dpi_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+  localparam int unsigned ROOM_DELAY = 2;
+  localparam int unsigned BEAT_DELAY = 4;
+
+  logic clk;
+  logic rst_n;
+  int cycle;
+  int unsigned seed;
+  int passed;
+  int failed;
+
+  tg_port_ctl_t ctl;
+  tg_port_cfg_t cfg;
+  tg_trailer_e trailer_mode;
+  tg_global_cfg_t global_cfg;
+  tg_time_t time_now;
+  tg_launch_t arb_egress_launch;
+  tg_xout_t xbar_egress_beat;
+  logic egress_room;
+  logic egress_idle;
+  logic pcs_tx_strobe;
+  tg_xgmii_t pcs_tx_word;
+  tg_tx_evt_t tx_stat_evt;
+
+  tg_egress #(
+      .PORT(0)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctl(ctl),
+      .cfg(cfg),
+      .global_cfg(global_cfg),
+      .time_now(time_now),
+      .arb_egress_launch(arb_egress_launch),
+      .xbar_egress_beat(xbar_egress_beat),
+      .egress_room(egress_room),
+      .egress_idle(egress_idle),
+      .pcs_tx_strobe(pcs_tx_strobe),
+      .pcs_tx_word(pcs_tx_word),
+      .tx_stat_evt(tx_stat_evt)
+  );
+
+  task automatic check(input bit condition, input string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  // Strobe patterns of the transmit and receive PCS models
+  int strobes_per_33;
+  int tx_phase;
+  int rx_phase;
+
+  function automatic bit pattern_at(int at_cycle, int phase);
+    return (((at_cycle + phase + 1) * strobes_per_33) / 33) !=
+        (((at_cycle + phase) * strobes_per_33) / 33);
+  endfunction
+
+  function automatic int next_tx_strobe(int at_cycle);
+    int probe;
+    probe = at_cycle;
+    while (!pattern_at(probe, tx_phase)) probe++;
+    return probe;
+  endfunction
+
+  function automatic int next_rx_valid(int at_cycle);
+    int probe;
+    probe = at_cycle;
+    while (!pattern_at(probe, rx_phase)) probe++;
+    return probe;
+  endfunction
+
+  // Source: paced beats see room two cycles late and reach the egress four
+  // cycles after they are sent; timed beats appear in their given cycle
+  tg_xout_t paced_queue[$];
+  tg_xout_t timed_queue[$];
+  int timed_cycle[$];
+  tg_launch_t launch_queue[$];
+  int launch_at[$];
+  tg_xout_t beat_pipe[BEAT_DELAY];
+  logic [ROOM_DELAY-1:0] room_pipe;
+  int source_stall_percent;
+  bit source_hold;
+
+  // Expected frames in wire order
+  typedef struct {
+    int length;
+    bit err;
+    bit cut;
+    int start_cycle;
+  } expect_t;
+  expect_t expect_queue[$];
+  byte unsigned expect_bytes[$];
+  tg_tx_evt_t stat_queue[$];
+  int ignore_before;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(negedge clk) begin
+    tg_xout_t send;
+    bit room_seen;
+    pcs_tx_strobe <= pattern_at(cycle, tx_phase);
+    cfg.trailer <= trailer_mode;
+    time_now <= '0;
+    time_now.cycle <= CYCLE_W'(cycle);
+    room_seen = room_pipe[ROOM_DELAY-1];
+    send = '0;
+    if (paced_queue.size() != 0 && room_seen && !source_hold && $urandom_range(
+            0, 99
+        ) >= source_stall_percent) begin
+      send = paced_queue.pop_front();
+    end
+    for (int stage = BEAT_DELAY - 1; stage > 0; stage--) beat_pipe[stage] <= beat_pipe[stage-1];
+    beat_pipe[0] <= send;
+    if (timed_queue.size() != 0 && timed_cycle[0] == cycle) begin
+      xbar_egress_beat <= timed_queue.pop_front();
+      void'(timed_cycle.pop_front());
+    end else begin
+      xbar_egress_beat <= beat_pipe[BEAT_DELAY-1];
+    end
+    if (launch_queue.size() != 0 && launch_at[0] == cycle) begin
+      arb_egress_launch <= launch_queue.pop_front();
+      void'(launch_at.pop_front());
+    end else begin
+      arb_egress_launch <= '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    room_pipe <= {room_pipe[ROOM_DELAY-2:0], egress_room};
+  end
+
+  // Frame building
+  function automatic void build_frame(output byte unsigned frame_bytes[$], input int length,
+                                      input bit with_tag);
+    tg_zlib_buffer_t buffer;
+    int unsigned crc;
+    frame_bytes = {};
+    if (length <= 4) begin
+      for (int index = 0; index < length; index++) frame_bytes.push_back(8'($urandom()));
+      return;
+    end
+    for (int index = 0; index < length - 4; index++) frame_bytes.push_back(8'($urandom()));
+    frame_bytes[0] = frame_bytes[0] & 8'hFE;
+    if (length < 18) begin
+    end else if (with_tag) begin
+      frame_bytes[12] = 8'h81;
+      frame_bytes[13] = 8'h00;
+    end else if (frame_bytes[12] == 8'h81) begin
+      frame_bytes[12] = 8'h08;
+    end
+    foreach (frame_bytes[index]) buffer[index] = frame_bytes[index];
+    crc = tg_zlib_crc32(buffer, length - 4);
+    for (int index = 0; index < 4; index++) frame_bytes.push_back(crc[index*8+:8]);
+  endfunction
+
+  // Reference edit: untag, FCS, pad and trailer
+  function automatic void edit_frame(input byte unsigned frame_bytes[$], input bit untag,
+                                     input tg_trailer_e trailer, input tg_hdr_t header,
+                                     input int src_port, output byte unsigned out_bytes[$]);
+    byte unsigned trailer_bytes[$];
+    bit untagged;
+    int pad;
+    out_bytes = frame_bytes;
+    untagged = untag && frame_bytes.size() > 16 && frame_bytes[12] == 8'h81 &&
+        frame_bytes[13] == 8'h00;
+    if (untagged) begin
+      for (int index = 0; index < 4; index++) out_bytes.delete(12);
+    end
+    if (trailer != TRAILER_APPEND) begin
+      for (int index = 0; index < 4 && out_bytes.size() != 0; index++) void'(out_bytes.pop_back());
+    end
+    trailer_bytes = {};
+    if (trailer != TRAILER_OFF) begin
+      for (int index = 3; index >= 0; index--) trailer_bytes.push_back(header.tod_sec[index*8+:8]);
+      for (int index = 3; index >= 0; index--) trailer_bytes.push_back(header.tod_ns[index*8+:8]);
+      trailer_bytes.push_back(header.tod_frac[15:8]);
+      trailer_bytes.push_back(header.tod_frac[7:0]);
+      trailer_bytes.push_back(global_cfg.device_id);
+      trailer_bytes.push_back(8'(src_port));
+    end
+    pad = 0;
+    if (untagged && out_bytes.size() + trailer_bytes.size() < 60) begin
+      pad = 60 - out_bytes.size() - trailer_bytes.size();
+    end
+    repeat (pad) out_bytes.push_back(8'h00);
+    foreach (trailer_bytes[index]) out_bytes.push_back(trailer_bytes[index]);
+  endfunction
+
+  // Crossbar beats of one frame
+  function automatic void frame_beats(input byte unsigned frame_bytes[$], input tg_hdr_t header,
+                                      input bit untag, input bit cut, input bit err,
+                                      input int src_port, input int sof, output tg_xout_t beats[$]);
+    tg_xout_t beat;
+    int words;
+    beats = {};
+    beat = '0;
+    beat.valid = 1'b1;
+    beat.src_port = PORT_W'(src_port);
+    beat.untag = untag;
+    beat.cut = cut;
+    beat.src_speed = (strobes_per_33 == 20) ? SPEED_25G : SPEED_10G;
+    beat.sof_cycle = CYCLE_W'(sof);
+    beat.beat.hdr = 1'b1;
+    beat.beat.nbytes = 5'd16;
+    beat.beat.data = DATA_W'(header);
+    beats.push_back(beat);
+    words = (frame_bytes.size() + 15) / 16;
+    for (int word = 0; word < words; word++) begin
+      beat.beat = '0;
+      beat.beat.sop = (word == 0);
+      beat.beat.eop = (word == words - 1);
+      beat.beat.err = beat.beat.eop && err;
+      beat.beat.nbytes = beat.beat.eop ? NBYTES_W'(frame_bytes.size() - word * 16) : 5'd16;
+      for (int index = 0; index < 16; index++) begin
+        beat.beat.data[index*8+:8] = (word * 16 + index < frame_bytes.size()) ?
+            frame_bytes[word*16+index] : 8'($urandom());
+      end
+      beats.push_back(beat);
+    end
+  endfunction
+
+  // Expected result of one frame
+  task automatic expect_frame(input byte unsigned frame_bytes[$], input tg_hdr_t header,
+                              input bit untag, input bit cut, input bit err, input int src_port,
+                              input int start_cycle);
+    byte unsigned out_bytes[$];
+    expect_t entry;
+    tg_tx_evt_t stat;
+    edit_frame(frame_bytes, untag, trailer_mode, header, src_port, out_bytes);
+    foreach (out_bytes[index]) expect_bytes.push_back(out_bytes[index]);
+    entry.length = out_bytes.size();
+    entry.err = err;
+    entry.cut = cut;
+    entry.start_cycle = start_cycle;
+    expect_queue.push_back(entry);
+  endtask
+
+  function automatic tg_hdr_t random_header();
+    tg_hdr_t header;
+    header.fr_stamp = {$urandom(), $urandom()};
+    header.tod_frac = 16'($urandom());
+    header.tod_ns   = $urandom_range(0, 999_999_999);
+    header.tod_sec  = $urandom();
+    return header;
+  endfunction
+
+  function automatic int pick_length(input bit jumbo = 1'b1);
+    int pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 40) return $urandom_range(64, 80);
+    if (pick < 85) return $urandom_range(81, 600);
+    if (pick < 98 || !jumbo) return $urandom_range(601, 1518);
+    return $urandom_range(4000, 9216);
+  endfunction
+
+  // Stored frame: beats paced by room
+  task automatic send_stored(input int length, input bit with_tag, input bit untag, input bit err);
+    byte unsigned frame_bytes[$];
+    tg_xout_t beats[$];
+    tg_hdr_t header;
+    int src_port;
+    build_frame(frame_bytes, length, with_tag);
+    header   = random_header();
+    src_port = $urandom_range(0, NUM_PORTS - 1);
+    frame_beats(frame_bytes, header, untag, 1'b0, err, src_port, cycle, beats);
+    expect_frame(frame_bytes, header, untag, 1'b0, err, src_port, -1);
+    foreach (beats[index]) paced_queue.push_back(beats[index]);
+  endtask
+
+  // Cut-through frame with bypass timing: /S/ at the receive pins in cycle
+  // sof with the frame in lane 8, one word per receive valid cycle
+  task automatic send_cut(input int sof, input int length, input bit with_tag, input bit untag,
+                          input bit err);
+    byte unsigned frame_bytes[$];
+    tg_xout_t beats[$];
+    tg_hdr_t header;
+    tg_launch_t launch;
+    int src_port;
+    int header_at;
+    int last_at;
+    int pins_at;
+    bit fast;
+    build_frame(frame_bytes, length, with_tag);
+    header   = random_header();
+    src_port = $urandom_range(0, NUM_PORTS - 1);
+    frame_beats(frame_bytes, header, untag, 1'b1, err, src_port, sof, beats);
+    fast = (strobes_per_33 == 20) ? 1'b1 : 1'b1;
+    header_at = sof + ((strobes_per_33 == 20) ? 9 : 12);
+    launch = '0;
+    launch.valid = 1'b1;
+    launch.src_port = PORT_W'(src_port);
+    launch.src_speed = beats[0].src_speed;
+    launch.sof_cycle = CYCLE_W'(sof);
+    launch_queue.push_back(launch);
+    launch_at.push_back(header_at - 2);
+    timed_queue.push_back(beats[0]);
+    timed_cycle.push_back(header_at);
+    last_at = header_at;
+    pins_at = sof;
+    for (int word = 1; word < beats.size(); word++) begin
+      int arrive;
+      pins_at = next_rx_valid(pins_at + 1);
+      arrive  = pins_at + 4 + (beats[word].beat.eop ? 2 : 0);
+      if (arrive <= last_at) arrive = last_at + 1;
+      timed_queue.push_back(beats[word]);
+      timed_cycle.push_back(arrive);
+      last_at = arrive;
+    end
+    if ($test$plusargs("debug")) begin
+      $display("cut frame sof %0d length %0d tag %0d untag %0d trailer %0d header at %0d", sof,
+               length, with_tag, untag, trailer_mode, header_at);
+      for (int word = 1; word < beats.size(); word++)
+      $display("  word %0d at %0d", word - 1, timed_cycle[timed_cycle.size()-beats.size()+word]);
+    end
+    expect_frame(frame_bytes, header, untag, 1'b1, err, src_port, next_tx_strobe(
+                 sof + ((strobes_per_33 == 20) ? L_LAUNCH_25G : L_LAUNCH_10G)));
+  endtask
+
+  // Reference deficit idle count, exact while the source keeps the FIFO full
+  bit dic_exact;
+  int model_deficit;
+  longint word_count;
+  longint last_term_position;
+  bit have_term;
+  int dic_misses;
+  int dic_gaps;
+  // The source keeps the FIFO full once it has filled
+  bit fifo_filled;
+
+  // PCS monitor
+  bit in_frame;
+  int preamble_left;
+  bit saw_error;
+  bit expect_term;
+  byte unsigned got_bytes[$];
+  int frame_start_cycle;
+  int frame_start_lane;
+  int frames_checked;
+  bit underrun_seen;
+
+  task automatic close_frame();
+    expect_t entry;
+    tg_zlib_buffer_t buffer;
+    int unsigned crc;
+    int payload_length;
+    bit bytes_match;
+    tg_tx_evt_t stat;
+    if (frame_start_cycle < ignore_before) return;
+    if (expect_queue.size() == 0) begin
+      check(1'b0, $sformatf(
+            "frame of %0d bytes started in cycle %0d was never sent",
+            got_bytes.size(),
+            frame_start_cycle
+            ));
+      return;
+    end
+    entry = expect_queue.pop_front();
+    payload_length = got_bytes.size() - 4;
+    check(payload_length == entry.length, $sformatf(
+          "length %0d, expected %0d", payload_length, entry.length));
+    bytes_match = 1'b1;
+    for (int index = 0; index < entry.length; index++) begin
+      byte unsigned expected;
+      expected = expect_bytes.pop_front();
+      buffer[index] = expected;
+      if (index < payload_length && got_bytes[index] != expected) bytes_match = 1'b0;
+    end
+    check(bytes_match, "frame bytes differ");
+    if (!bytes_match && $test$plusargs("debug")) begin
+      for (int index = 0; index < entry.length && index < payload_length + 4; index++) begin
+        if (index >= payload_length || got_bytes[index] != buffer[index]) begin
+          $display("  byte %0d got %02x expected %02x", index, got_bytes[index], buffer[index]);
+        end
+      end
+    end
+    crc = tg_zlib_crc32(buffer, entry.length);
+    if (entry.err) crc = ~crc;
+    if (payload_length >= 0) begin
+      check(
+          {got_bytes[payload_length+3], got_bytes[payload_length+2], got_bytes[payload_length+1],
+             got_bytes[payload_length]} == crc,
+          "FCS wrong");
+    end
+    check(saw_error == entry.err, "/E/ does not match the error flag");
+    if (entry.start_cycle >= 0) begin
+      check(frame_start_cycle == entry.start_cycle, $sformatf(
+            "/S/ taken in cycle %0d, expected %0d", frame_start_cycle, entry.start_cycle));
+      check(frame_start_lane == 8, "cut frame did not start in lane 8");
+    end
+    if (stat_queue.size() == 0) begin
+      check(1'b0, "no transmit statistics event");
+    end else begin
+      stat = stat_queue.pop_front();
+      check(
+          stat.len == LEN_W'(entry.length + 4) && stat.stomped == entry.err &&
+            stat.cut == entry.cut,
+          "transmit statistics event differs");
+    end
+    frames_checked++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tx_stat_evt.valid) stat_queue.push_back(tx_stat_evt);
+      if (u_dut.u_fifo.occupancy_q >= 10'(EGRESS_FIFO_WORDS - 64)) fifo_filled = 1'b1;
+      if (u_dut.u_framer.abort_now) underrun_seen = 1'b1;
+      if (pcs_tx_strobe) begin
+        for (int lane = 0; lane < 16; lane++) begin
+          logic [7:0] value;
+          logic control;
+          value   = pcs_tx_word.data[lane*8+:8];
+          control = pcs_tx_word.ctrl[lane];
+          if (!in_frame) begin
+            if (control && value == XGMII_START) begin
+              longint position;
+              longint gap;
+              position = word_count * 16 + lane;
+              if (have_term) begin
+                gap = position - last_term_position;
+                if (gap < 5 + model_deficit) check(1'b0, $sformatf("gap %0d below the bound", gap));
+                // A frame longer than the prefill threshold waits for it
+                if (dic_exact && fifo_filled && expect_queue.size() != 0 &&
+                    expect_queue[0].length + 16 < 16 * EGRESS_PREFILL_WORDS) begin
+                  dic_gaps++;
+                  if (position != ((last_term_position + 5 + model_deficit + 7) / 8) * 8) begin
+                    dic_misses++;
+                  end
+                end
+                model_deficit = (model_deficit + 12 - int'(gap) < 0) ? 0 :
+                    model_deficit + 12 - int'(gap);
+              end
+              in_frame = 1'b1;
+              preamble_left = 7;
+              saw_error = 1'b0;
+              expect_term = 1'b0;
+              got_bytes = {};
+              frame_start_cycle = cycle;
+              frame_start_lane = lane;
+            end else if (!control || value != XGMII_IDLE) begin
+              check(1'b0, $sformatf("lane %0d outside a frame is %02x/%0d", lane, value, control));
+            end
+          end else if (control && value == XGMII_TERM) begin
+            in_frame = 1'b0;
+            have_term = 1'b1;
+            last_term_position = word_count * 16 + lane;
+            if (preamble_left != 0 || expect_term == 1'b0 && saw_error) begin
+              if (frame_start_cycle >= ignore_before) check(1'b0, "frame ended early");
+            end else begin
+              close_frame();
+            end
+          end else if (preamble_left > 0) begin
+            if (control || value != ((preamble_left == 1) ? XGMII_SFD : XGMII_PREAMBLE)) begin
+              check(1'b0, "bad preamble");
+            end
+            preamble_left--;
+          end else if (!control) begin
+            if (expect_term) check(1'b0, "data after /E/");
+            got_bytes.push_back(value);
+          end else if (value == XGMII_ERROR && !saw_error) begin
+            saw_error   = 1'b1;
+            expect_term = 1'b1;
+          end else begin
+            check(1'b0, $sformatf("control %02x inside a frame", value));
+          end
+        end
+        word_count++;
+      end
+      cycle <= cycle + 1;
+    end
+  end
+
+  task automatic drain();
+    int waited;
+    waited = 0;
+    while ((expect_queue.size() != 0 || paced_queue.size() != 0 || timed_queue.size() != 0 ||
+            !egress_idle) && waited < 400000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(expect_queue.size() == 0, $sformatf(
+          "%0d frames left over after draining", expect_queue.size()));
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic set_speed(input int strobes, input int phase_tx, input int phase_rx);
+    strobes_per_33 = strobes;
+    tx_phase = phase_tx;
+    rx_phase = phase_rx;
+    cfg.speed <= (strobes == 20) ? SPEED_25G : SPEED_10G;
+    if ($test$plusargs("debug"))
+      $display("speed %0d/33 phases %0d %0d", strobes, phase_tx, phase_rx);
+  endtask
+
+  task automatic run_stored(input int frames, input tg_trailer_e trailer, input int stall);
+    trailer_mode = trailer;
+    source_stall_percent = stall;
+    dic_gaps = 0;
+    dic_misses = 0;
+    for (int frame = 0; frame < frames; frame++) begin
+      bit err;
+      err = ($urandom_range(0, 9) == 0);
+      // Jumbo frames wait for the prefill, so they join only the paced runs
+      send_stored(pick_length(stall != 0), $urandom_range(0, 1), $urandom_range(0, 1), err);
+      if (frame == 0) begin
+        dic_exact   = (stall == 0);
+        fifo_filled = 1'b0;
+      end
+      while (paced_queue.size() > 600) @(posedge clk);
+    end
+    while (paced_queue.size() != 0) @(posedge clk);
+    dic_exact = 1'b0;
+    drain();
+    if (stall == 0) begin
+      check(dic_gaps > frames / 2, "too few back-to-back gaps");
+      check(dic_misses == 0, $sformatf(
+            "%0d of %0d gaps longer than the deficit idle count allows", dic_misses, dic_gaps));
+    end
+  endtask
+
+  task automatic run_cut(input int frames, input tg_trailer_e trailer);
+    trailer_mode = trailer;
+    for (int frame = 0; frame < frames; frame++) begin
+      int sof;
+      int length;
+      length = ($urandom_range(0, 3) == 0) ? $urandom_range(64, 70) : pick_length();
+      if (length > 3000) length = 1518;
+      sof = next_rx_valid(cycle + 2);
+      send_cut(sof, length, $urandom_range(0, 1), $urandom_range(0, 1), ($urandom_range(0, 7
+               ) == 0));
+      drain();
+    end
+  endtask
+
+  // A 64-byte with_tag frame leaves an untagging port as 64 bytes
+  task automatic run_untag_pad();
+    byte unsigned frame_bytes[$];
+    byte unsigned out_bytes[$];
+    tg_hdr_t header;
+    trailer_mode = TRAILER_OFF;
+    build_frame(frame_bytes, 64, 1'b1);
+    header = random_header();
+    edit_frame(frame_bytes, 1'b1, TRAILER_OFF, header, 0, out_bytes);
+    check(out_bytes.size() == 60, "reference model does not pad to 60");
+    send_stored(64, 1'b1, 1'b1, 1'b0);
+    drain();
+    send_cut(next_rx_valid(cycle + 2), 64, 1'b1, 1'b1, 1'b0);
+    drain();
+  endtask
+
+  // Soft reset, disable or block reset in mid-frame, then clean frames; the
+  // first may arrive in the first cycle after the release
+  task automatic run_reset(input int kind, input bit first_cycle);
+    tg_xout_t beats[$];
+    byte unsigned frame_bytes[$];
+    tg_hdr_t header;
+    int cut_point;
+    int remaining;
+    trailer_mode = tg_trailer_e'($urandom_range(0, 2));
+    source_stall_percent = 0;
+    build_frame(frame_bytes, $urandom_range(300, 1518), 1'b0);
+    header = random_header();
+    frame_beats(frame_bytes, header, 1'b0, 1'b0, 1'b0, 1, cycle, beats);
+    cut_point = $urandom_range(2, beats.size() - 2);
+    ignore_before = 32'h7FFF_FFFF;
+    for (int index = 0; index < beats.size(); index++) paced_queue.push_back(beats[index]);
+
+    // Let the frame start on the wire, then stop it part way
+    while (beats.size() - paced_queue.size() < cut_point) @(posedge clk);
+    repeat ($urandom_range(0, 40)) @(posedge clk);
+    if (kind == 0) ctl.soft_reset <= 1'b1;
+    else if (kind == 1) ctl.enable <= 1'b0;
+    else rst_n <= 1'b0;
+    remaining = paced_queue.size() / 2;
+    if (kind == 2) repeat (remaining) @(posedge clk);
+    else while (paced_queue.size() > remaining) @(posedge clk);
+    source_hold = 1'b1;
+    if (first_cycle) begin
+      paced_queue = {};
+      repeat (BEAT_DELAY + 2) @(posedge clk);
+    end
+    repeat ($urandom_range(5, 30)) @(posedge clk);
+    ctl.enable <= 1'b1;
+    ctl.soft_reset <= 1'b0;
+    rst_n <= 1'b1;
+    in_frame = 1'b0;
+    have_term = 1'b0;
+    model_deficit = 0;
+    ignore_before = cycle + 1;
+    expect_queue = {};
+    expect_bytes = {};
+    stat_queue = {};
+
+    if (first_cycle) begin
+      // A short frame whose header comes in the first cycle after the release
+      build_frame(frame_bytes, $urandom_range(64, 200), 1'b1);
+      header = random_header();
+      frame_beats(frame_bytes, header, 1'b1, 1'b0, 1'b0, 2, cycle, beats);
+      expect_frame(frame_bytes, header, 1'b1, 1'b0, 1'b0, 2, -1);
+      for (int index = 0; index < beats.size(); index++) begin
+        timed_queue.push_back(beats[index]);
+        timed_cycle.push_back(cycle + ((kind == 2) ? 0 : 1) + index);
+      end
+      while (timed_queue.size() != 0) @(posedge clk);
+      source_hold = 1'b0;
+    end else begin
+      // The rest of the cut frame arrives after the release and is dropped
+      source_hold = 1'b0;
+      while (paced_queue.size() != 0) @(posedge clk);
+      repeat (BEAT_DELAY + 2) @(posedge clk);
+    end
+    for (int frame = 0; frame < 4; frame++) begin
+      send_stored(pick_length(), $urandom_range(0, 1), $urandom_range(0, 1), 1'b0);
+    end
+    drain();
+  endtask
+
+  // Soft reset while a cut-through frame is on the wire; its last beats
+  // arrive after the release and are dropped
+  task automatic run_reset_cut();
+    int sof;
+    int hold;
+    trailer_mode = TRAILER_OFF;
+    ignore_before = 32'h7FFF_FFFF;
+    sof = next_rx_valid(cycle + 2);
+    send_cut(sof, $urandom_range(300, 1518), $urandom_range(0, 1), $urandom_range(0, 1), 1'b0);
+    hold = $urandom_range(20, 60);
+    while (cycle < sof + hold) @(posedge clk);
+    ctl.soft_reset <= 1'b1;
+    repeat ($urandom_range(3, 20)) @(posedge clk);
+    ctl.soft_reset <= 1'b0;
+    ignore_before = cycle + 1;
+    expect_queue = {};
+    expect_bytes = {};
+    stat_queue = {};
+    while (timed_queue.size() != 0) @(posedge clk);
+    repeat (BEAT_DELAY + 2) @(posedge clk);
+    for (int frame = 0; frame < 3; frame++) begin
+      send_stored(pick_length(), $urandom_range(0, 1), $urandom_range(0, 1), 1'b0);
+    end
+    drain();
+    sof = next_rx_valid(cycle + 2);
+    send_cut(sof, $urandom_range(64, 1518), $urandom_range(0, 1), $urandom_range(0, 1), 1'b0);
+    drain();
+  endtask
+
+  // Runts, marked bad by the receive side, with and without a tag
+  task automatic run_runts(input int frames);
+    source_stall_percent = 0;
+    for (int frame = 0; frame < frames; frame++) begin
+      trailer_mode = tg_trailer_e'($urandom_range(0, 2));
+      send_stored($urandom_range(1, 63), $urandom_range(0, 1), $urandom_range(0, 1), 1'b1);
+      drain();
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    ctl.enable = 1'b1;
+    ctl.soft_reset = 1'b0;
+    cfg = '0;
+    cfg.speed = SPEED_25G;
+    cfg.trailer = TRAILER_OFF;
+    trailer_mode = TRAILER_OFF;
+    global_cfg = '0;
+    global_cfg.device_id = 8'($urandom());
+    ignore_before = 0;
+    dic_exact = 1'b0;
+    model_deficit = 0;
+    word_count = 0;
+    have_term = 1'b0;
+    in_frame = 1'b0;
+    frames_checked = 0;
+    underrun_seen = 1'b0;
+    source_hold = 1'b0;
+    source_stall_percent = 0;
+    room_pipe = '0;
+    for (int stage = 0; stage < BEAT_DELAY; stage++) beat_pipe[stage] = '0;
+    xbar_egress_beat  = '0;
+    arb_egress_launch = '0;
+    set_speed(20, 0, 0);
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    set_speed(20, 0, 0);
+    run_untag_pad();
+    run_stored(150, TRAILER_OFF, 0);
+    run_stored(100, TRAILER_APPEND, 30);
+    run_stored(100, TRAILER_REPLACE, 0);
+    run_cut(80, TRAILER_OFF);
+    run_cut(40, TRAILER_APPEND);
+    run_cut(40, TRAILER_REPLACE);
+    set_speed(8, 0, 5);
+    run_untag_pad();
+    run_stored(100, TRAILER_OFF, 50);
+    run_stored(60, TRAILER_REPLACE, 0);
+    run_cut(80, TRAILER_OFF);
+    run_cut(40, TRAILER_REPLACE);
+    set_speed(8, 17, 3);
+    run_cut(40, TRAILER_APPEND);
+    set_speed(20, 9, 20);
+    run_cut(40, TRAILER_OFF);
+    run_runts(60);
+    // Every phase of the receive pattern against the transmit pattern
+    for (int phase = 0; phase < 33; phase++) begin
+      set_speed(8, 0, phase);
+      run_cut(6, tg_trailer_e'(phase % 3));
+      set_speed(20, 0, phase);
+      run_cut(6, tg_trailer_e'(phase % 3));
+    end
+    set_speed(20, 9, 20);
+    for (int round = 0; round < 12; round++) run_reset(round % 3, round >= 6);
+    for (int round = 0; round < 6; round++) run_reset_cut();
+    set_speed(8, 0, 0);
+    for (int round = 0; round < 6; round++) run_reset_cut();
+
+    check(!underrun_seen, "a frame ran out of data on the wire");
+    $display("egress: %0d frames checked", frames_checked);
+    $display("egress: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "egress: failures");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("egress: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "egress: watchdog expired");
+  end
+
+endmodule

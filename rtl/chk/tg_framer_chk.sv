@@ -1,0 +1,79 @@
+// Assertions on the framer: output protocol, queue bounds and no underrun
+module tg_framer_chk
+  import tg_pkg::*;
+  import tg_egress_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned QUEUE_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic framer_flush,
+    input logic pcs_tx_strobe,
+    input tg_xgmii_t pcs_tx_word,
+    input logic out_full_q,
+    input logic abort_now,
+    input logic [QUEUE_W-1:0] queue_count_q,
+    input logic payload_valid,
+    input logic payload_ready,
+    input logic launch_valid,
+    input logic armed_q,
+    input logic in_frame_q
+);
+
+  logic [LANES-1:0] start_lanes;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      start_lanes[lane] = pcs_tx_word.ctrl[lane] && (pcs_tx_word.data[lane*8+:8] == XGMII_START);
+    end
+  end
+
+  // Start character only in lanes 0 and 8
+  a_start_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pcs_tx_strobe |-> ((start_lanes & ~16'h0101) == '0));
+
+  // A loaded word stays until a strobe takes it
+  a_hold_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (out_full_q && !pcs_tx_strobe && !framer_flush) |=> $stable(
+      pcs_tx_word
+  ));
+
+  // A strobe never finds an open frame without its next word
+  a_no_underrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !abort_now);
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q <= QUEUE_W'(QUEUE_DEPTH));
+
+  a_queue_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (payload_valid && payload_ready) |-> (queue_count_q < QUEUE_W'(QUEUE_DEPTH)));
+
+  // A launch notice finds the framer without another launch or frame
+  a_launch_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || framer_flush)
+                   launch_valid |-> (!armed_q && !in_frame_q));
+
+endmodule
+
+bind tg_framer tg_framer_chk #(
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .QUEUE_W(QUEUE_W)
+) u_framer_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .framer_flush(framer_flush),
+    .pcs_tx_strobe(pcs_tx_strobe),
+    .pcs_tx_word(pcs_tx_word),
+    .out_full_q(out_full_q),
+    .abort_now(abort_now),
+    .queue_count_q(queue_count_q),
+    .payload_valid(payload_valid),
+    .payload_ready(payload_ready),
+    .launch_valid(launch.valid),
+    .armed_q(armed_q),
+    .in_frame_q(in_frame_q)
+);

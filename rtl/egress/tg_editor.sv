@@ -1,0 +1,367 @@
+// Egress editor: turns the FIFO's header and data beats into the bytes the
+// framer sends. Every beat is appended to a byte residue that always keeps the
+// last four bytes back, so the original FCS can be dropped at the end beat
+// without looking ahead; a word leaves as soon as sixteen bytes are known to
+// be frame bytes. After the end beat, pad bytes and the trailer are appended
+// from the same residue until it is empty.
+module tg_editor
+  import tg_pkg::*;
+  import tg_egress_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic editor_flush,
+    input tg_trailer_e trailer_mode,
+    input logic [7:0] device_id,
+
+    input tg_egress_entry_t fifo_head,
+    input logic fifo_head_valid,
+    output logic fifo_pop,
+
+    output logic desc_valid,
+    output tg_frame_desc_t desc,
+    input logic desc_ready,
+
+    output logic payload_valid,
+    output tg_beat_t payload,
+    input logic payload_ready,
+
+    output logic editor_idle,
+    output logic editor_in_body
+);
+
+  localparam int unsigned RESIDUE_BYTES = LANES + FCS_BYTES;
+  localparam int unsigned MERGE_BYTES = RESIDUE_BYTES + LANES;
+  localparam int unsigned COUNT_W = $clog2(MERGE_BYTES + 1);
+  localparam int unsigned TAIL_W = 7;
+  localparam logic [15:0] TPID_VLAN = 16'h8100;
+  localparam int unsigned VLAN_TAG_OFFSET = 12;
+
+  typedef enum logic [1:0] {
+    EDIT_IDLE,
+    EDIT_BODY,
+    EDIT_TAIL
+  } tg_edit_state_e;
+
+  tg_edit_state_e state_q;
+  tg_edit_state_e state_next;
+
+  // Residue of bytes not yet sent
+  logic [RESIDUE_BYTES-1:0][7:0] residue_q;
+  logic [COUNT_W-1:0] residue_count_q;
+  logic [RESIDUE_BYTES-1:0][7:0] residue_next;
+  logic [COUNT_W-1:0] residue_count_next;
+
+  // Frame context
+  logic first_beat_q;
+  logic sop_pending_q;
+  logic untag_q;
+  logic untagged_q;
+  logic err_q;
+  tg_trailer_e trailer_q;
+  logic [TRAILER_BYTES-1:0][7:0] trailer_bytes_q;
+  logic [LEN_W-1:0] sent_q;
+  logic [TAIL_W-1:0] tail_length_q;
+  logic [TAIL_W-1:0] tail_offset_q;
+  logic [TAIL_W-1:0] pad_length_q;
+
+  // Chunk appended this cycle
+  logic [LANES-1:0][7:0] chunk;
+  logic [COUNT_W-1:0] chunk_count;
+  logic [MERGE_BYTES-1:0][7:0] merged;
+  logic [COUNT_W-1:0] merged_count;
+
+  logic head_is_header;
+  logic head_is_data;
+  logic strip_tag;
+  logic [COUNT_W-1:0] strip_count;
+  logic [COUNT_W-1:0] end_count;
+  logic [LEN_W-1:0] body_length;
+  logic [TAIL_W-1:0] trailer_length;
+  logic [TAIL_W-1:0] pad_length;
+  logic [TAIL_W-1:0] tail_length;
+  logic [TAIL_W-1:0] tail_remaining;
+  logic tail_last;
+
+  logic emit;
+  logic end_fill;
+  logic [TAIL_W-1:0] end_tail_taken;
+  logic emit_eop;
+  logic [NBYTES_W-1:0] emit_nbytes;
+  logic step;
+  // The editor reads the time-of-day stamp only
+  /* verilator lint_off UNUSEDSIGNAL */
+  tg_hdr_t head_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TRAILER_BYTES-1:0][7:0] head_trailer;
+
+  assign head_is_header = fifo_head_valid && fifo_head.beat.hdr;
+  assign head_is_data = fifo_head_valid && !fifo_head.beat.hdr;
+  assign head_hdr = tg_hdr_t'(fifo_head.beat.data);
+
+  // Tag removal applies to a first beat that is whole and carries a VLAN tag
+  assign strip_tag = first_beat_q && untag_q && !fifo_head.beat.eop &&
+      ({fifo_head.beat.data[VLAN_TAG_OFFSET*8+:8], fifo_head.beat.data[VLAN_TAG_OFFSET*8+8+:8]}
+       == TPID_VLAN);
+
+  // Trailer bytes, most significant first
+  always_comb begin
+    for (int index = 0; index < 4; index++) begin
+      head_trailer[index]   = head_hdr.tod_sec[31-index*8-:8];
+      head_trailer[4+index] = head_hdr.tod_ns[31-index*8-:8];
+    end
+    head_trailer[8]  = head_hdr.tod_frac[15:8];
+    head_trailer[9]  = head_hdr.tod_frac[7:0];
+    head_trailer[10] = device_id;
+    head_trailer[11] = 8'(fifo_head.src_port);
+  end
+
+  assign trailer_length = (trailer_q == TRAILER_OFF) ? '0 : TAIL_W'(TRAILER_BYTES);
+  assign tail_remaining = tail_length_q - tail_offset_q;
+  assign tail_last = (tail_remaining <= TAIL_W'(LANES));
+
+  // Byte of the tail: pad zeros, then the trailer
+  function automatic logic [7:0] tail_byte(input logic [TAIL_W-1:0] position,
+                                           input logic [TAIL_W-1:0] pad,
+                                           input logic [TRAILER_BYTES-1:0][7:0] trailer);
+    logic [TAIL_W-1:0] trailer_index;
+    logic [LANES-1:0][7:0] trailer_padded;
+    trailer_index  = position - pad;
+    trailer_padded = {{(LANES - TRAILER_BYTES) {8'h00}}, trailer};
+    if (position < pad || trailer_index >= TAIL_W'(TRAILER_BYTES)) begin
+      return 8'h00;
+    end
+    return trailer_padded[trailer_index[3:0]];
+  endfunction
+
+  // Chunk: the data beat in the body, pad and trailer bytes in the tail
+  always_comb begin
+    chunk = fifo_head.beat.data;
+    chunk_count = COUNT_W'(fifo_head.beat.nbytes);
+    if (state_q == EDIT_TAIL) begin
+      for (int index = 0; index < LANES; index++) begin
+        chunk[index] = tail_byte(tail_offset_q + TAIL_W'(index), pad_length_q, trailer_bytes_q);
+      end
+      chunk_count = tail_last ? COUNT_W'(tail_remaining) : COUNT_W'(LANES);
+    end else if (strip_tag) begin
+      chunk_count = COUNT_W'(VLAN_TAG_OFFSET);
+    end
+  end
+
+  // Append the chunk behind the residue
+  always_comb begin
+    for (int index = 0; index < MERGE_BYTES; index++) begin
+      logic [COUNT_W-1:0] chunk_index;
+      chunk_index = COUNT_W'(index) - residue_count_q;
+      if (COUNT_W'(index) < residue_count_q) begin
+        merged[index] = (index < RESIDUE_BYTES) ? residue_q[index] : 8'h00;
+      end else if (chunk_index < COUNT_W'(LANES)) begin
+        merged[index] = chunk[chunk_index[3:0]];
+      end else begin
+        merged[index] = 8'h00;
+      end
+    end
+  end
+
+  assign merged_count = residue_count_q + chunk_count;
+
+  // End of the body: drop the FCS unless it stays as payload, then size the pad
+  assign strip_count = (trailer_q == TRAILER_APPEND) ? '0 :
+      (merged_count < COUNT_W'(FCS_BYTES)) ? merged_count : COUNT_W'(FCS_BYTES);
+  assign end_count = merged_count - strip_count;
+  assign body_length = sent_q + LEN_W'(end_count);
+  always_comb begin
+    pad_length = '0;
+    if (untagged_q && (body_length + LEN_W'(trailer_length) < LEN_W'(PAD_LENGTH))) begin
+      pad_length = TAIL_W'(LEN_W'(PAD_LENGTH) - body_length - LEN_W'(trailer_length));
+    end
+  end
+  assign tail_length = pad_length + trailer_length;
+
+  // Step decision
+  always_comb begin
+    emit = 1'b0;
+    end_fill = 1'b0;
+    emit_eop = 1'b0;
+    emit_nbytes = NBYTES_W'(LANES);
+    residue_count_next = residue_count_q;
+    state_next = state_q;
+    step = 1'b0;
+    fifo_pop = 1'b0;
+    desc_valid = 1'b0;
+
+    unique case (state_q)
+      EDIT_IDLE: begin
+        if (head_is_header) begin
+          desc_valid = 1'b1;
+          step = desc_ready;
+          fifo_pop = desc_ready;
+          state_next = EDIT_BODY;
+        end else if (head_is_data) begin
+          // Stray beat of a frame cut by a soft reset
+          step = 1'b1;
+          fifo_pop = 1'b1;
+        end
+      end
+
+      EDIT_BODY: begin
+        if (head_is_data) begin
+          if (fifo_head.beat.eop) begin
+            // The first tail bytes fill the end word, so a padded frame ends
+            // in the cycle of its end beat
+            if (COUNT_W'(tail_length) + end_count <= COUNT_W'(LANES)) begin
+              emit = 1'b1;
+              emit_eop = 1'b1;
+              emit_nbytes = NBYTES_W'(COUNT_W'(tail_length) + end_count);
+              residue_count_next = '0;
+              state_next = EDIT_IDLE;
+            end else begin
+              emit = 1'b1;
+              end_fill = (end_count < COUNT_W'(LANES));
+              residue_count_next = end_fill ? '0 : end_count - COUNT_W'(LANES);
+              state_next = EDIT_TAIL;
+            end
+          end else begin
+            // Four bytes stay back in case they turn out to be the FCS
+            emit = (merged_count >= COUNT_W'(RESIDUE_BYTES));
+            residue_count_next = emit ? merged_count - COUNT_W'(LANES) : merged_count;
+          end
+          step = !emit || payload_ready;
+          fifo_pop = step;
+        end
+      end
+
+      EDIT_TAIL: begin
+        emit = 1'b1;
+        if (tail_last && merged_count <= COUNT_W'(LANES)) begin
+          emit_eop = 1'b1;
+          emit_nbytes = NBYTES_W'(merged_count);
+          state_next = EDIT_IDLE;
+        end
+        residue_count_next = emit_eop ? '0 : merged_count - COUNT_W'(LANES);
+        step = payload_ready;
+      end
+
+      default: begin
+        state_next = EDIT_IDLE;
+      end
+    endcase
+
+    if (!step) begin
+      state_next = state_q;
+      residue_count_next = residue_count_q;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < RESIDUE_BYTES; index++) begin
+      residue_next[index] = emit ? merged[index+LANES] : merged[index];
+    end
+  end
+
+  assign payload_valid = emit;
+  always_comb begin
+    payload = '0;
+    payload.sop = sop_pending_q;
+    payload.eop = emit_eop;
+    payload.err = emit_eop && ((state_q == EDIT_BODY) ? fifo_head.beat.err : err_q);
+    payload.nbytes = emit_nbytes;
+    payload.data = merged[LANES-1:0];
+    if (state_q == EDIT_BODY && fifo_head.beat.eop) begin
+      for (int index = 0; index < LANES; index++) begin
+        if (COUNT_W'(index) >= end_count) begin
+          payload.data[index*8+:8] =
+              tail_byte(TAIL_W'(COUNT_W'(index) - end_count), pad_length, trailer_bytes_q);
+        end
+      end
+    end
+  end
+
+  assign end_tail_taken = end_fill ? TAIL_W'(COUNT_W'(LANES) - end_count) : '0;
+
+  assign desc.cut = fifo_head.cut;
+  assign desc.src_speed = fifo_head.src_speed;
+  assign desc.sof_cycle = fifo_head.sof_cycle;
+
+  // Control state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= EDIT_IDLE;
+      residue_count_q <= '0;
+      first_beat_q <= 1'b0;
+      sop_pending_q <= 1'b0;
+      untag_q <= 1'b0;
+      untagged_q <= 1'b0;
+      err_q <= 1'b0;
+      trailer_q <= TRAILER_OFF;
+      sent_q <= '0;
+      tail_length_q <= '0;
+      tail_offset_q <= '0;
+      pad_length_q <= '0;
+    end else if (editor_flush) begin
+      state_q <= EDIT_IDLE;
+      residue_count_q <= '0;
+      first_beat_q <= 1'b0;
+      sop_pending_q <= 1'b0;
+      untagged_q <= 1'b0;
+      err_q <= 1'b0;
+      sent_q <= '0;
+      tail_length_q <= '0;
+      tail_offset_q <= '0;
+      pad_length_q <= '0;
+    end else if (step) begin
+      state_q <= state_next;
+      residue_count_q <= residue_count_next;
+      if (emit) begin
+        sop_pending_q <= 1'b0;
+        sent_q <= sent_q + LEN_W'(LANES);
+      end
+
+      unique case (state_q)
+        EDIT_IDLE: begin
+          if (head_is_header) begin
+            // Egress settings are taken once per frame, here
+            first_beat_q <= 1'b1;
+            sop_pending_q <= 1'b1;
+            untag_q <= fifo_head.untag;
+            untagged_q <= 1'b0;
+            trailer_q <= trailer_mode;
+            sent_q <= '0;
+          end
+        end
+        EDIT_BODY: begin
+          first_beat_q <= 1'b0;
+          if (strip_tag) begin
+            untagged_q <= 1'b1;
+          end
+          if (fifo_head.beat.eop) begin
+            err_q <= fifo_head.beat.err;
+            tail_length_q <= tail_length;
+            pad_length_q <= pad_length;
+            tail_offset_q <= end_tail_taken;
+          end
+        end
+        EDIT_TAIL: begin
+          tail_offset_q <= tail_offset_q + TAIL_W'(chunk_count);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Residue and trailer bytes carry no control meaning
+  always_ff @(posedge clk) begin
+    if (step) begin
+      residue_q <= residue_next;
+    end
+    if (step && state_q == EDIT_IDLE && head_is_header) begin
+      trailer_bytes_q <= head_trailer;
+    end
+  end
+
+  assign editor_idle = (state_q == EDIT_IDLE) && !fifo_head_valid;
+  assign editor_in_body = (state_q == EDIT_BODY);
+
+endmodule
