@@ -1,0 +1,15 @@
+rtl/tg_pkg.sv
+rtl/common/tg_ram_1p.sv
+rtl/ibm/tg_ibm_pkg.sv
+rtl/ibm/tg_ibm_fifo.sv
+rtl/ibm/tg_ibm_banks.sv
+rtl/ibm/tg_ibm_free_list.sv
+rtl/ibm/tg_ibm_bypass.sv
+rtl/ibm/tg_ibm_writer.sv
+rtl/ibm/tg_ibm_queues.sv
+rtl/ibm/tg_ibm_reader.sv
+rtl/ibm/tg_ibm.sv
+rtl/chk/tg_ibm_chk.sv
+dv/unit/ibm/tb_ibm_frame.sv
+dv/unit/ibm/tb_ibm_port.sv
+dv/unit/ibm/tb_ibm.sv

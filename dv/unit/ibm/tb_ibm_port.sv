@@ -1,0 +1,1015 @@
+// One buffer manager under test: plays the receive side, the lookup, the
+// arbiter and the egress room, and checks every copy on the crossbar input
+// against its own model of the frames
+`timescale 1ns / 1ps
+
+module tb_ibm_port #(
+    parameter int unsigned DUT_PORT = 0
+);
+  import tg_pkg::*;
+
+  localparam bit CPU_INSTANCE = (DUT_PORT == CPU_PORT);
+  localparam logic [NUM_XPORTS-1:0] CPU_BIT = NUM_XPORTS'(1) << CPU_PORT;
+  localparam int unsigned MAX_CYCLES = 3_000_000;
+  localparam int unsigned NEED_JUMBO = (MTU_MAX + 16 + 255) / 256;
+
+  logic clk;
+  logic rst_n;
+
+  tg_port_ctl_t ctl;
+  tg_port_cfg_t cfg;
+  tg_global_cfg_t global_cfg;
+  logic [NUM_XPORTS-1:0] egress_fast_map;
+  logic [NUM_XPORTS-1:0] egress_enable_map;
+  logic rx_beat_valid;
+  tg_beat_t rx_beat;
+  logic [CYCLE_W-1:0] rx_sof_cycle;
+  tg_fwd_t fwd;
+  tg_fast_req_t ibm_arb_fast_req;
+  tg_arb_req_t ibm_arb_req;
+  tg_grant_t arb_ibm_grant;
+  tg_release_t ibm_arb_release;
+  tg_xin_t ibm_xbar_beat;
+  logic [NUM_XPORTS-1:0] egress_room_map;
+  logic [PAGE_CNT_W-1:0] free_pages;
+  logic init_done;
+  tg_ibm_evt_t ibm_stat_evt;
+
+  tg_ibm #(
+      .PORT(DUT_PORT)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctl(ctl),
+      .cfg(cfg),
+      .global_cfg(global_cfg),
+      .egress_fast_map(egress_fast_map),
+      .egress_enable_map(egress_enable_map),
+      .rx_beat_valid(rx_beat_valid),
+      .rx_beat(rx_beat),
+      .rx_sof_cycle(rx_sof_cycle),
+      .fwd(fwd),
+      .ibm_arb_fast_req(ibm_arb_fast_req),
+      .ibm_arb_req(ibm_arb_req),
+      .arb_ibm_grant(arb_ibm_grant),
+      .ibm_arb_release(ibm_arb_release),
+      .ibm_xbar_beat(ibm_xbar_beat),
+      .egress_room_map(egress_room_map),
+      .free_pages(free_pages),
+      .init_done(init_done),
+      .ibm_stat_evt(ibm_stat_evt)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Results
+  int passed;
+  int failed;
+  bit done;
+  string phase_name;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("FAIL [port %0d %s] cycle %0d: %s", DUT_PORT, phase_name, cycle, what);
+      end
+    end
+  endfunction
+
+  // Random numbers (xorshift, same in every simulator)
+  int unsigned rng_state;
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+  function automatic int rnd_range(input int low, input int high);
+    return low + int'(rnd() % unsigned'(high - low + 1));
+  endfunction
+  function automatic bit chance(input int percent);
+    return int'(rnd() % 100) < percent;
+  endfunction
+
+  // Traffic settings of the running phase
+  int cycle;
+  bit pace_line_rate;
+  int percent_room;
+  int percent_grant;
+  int percent_fast_keep;
+  bit fast_refuse;
+  logic [NUM_XPORTS-1:0] paused_map;
+  bit cpu_limit_phase;
+  int cpu_queue_pages;
+
+  // Frames
+  tb_ibm_frame frames[$];
+  tb_ibm_frame tx_queue[$];
+  tb_ibm_frame tx_frame;
+  tb_ibm_frame decision_frame;
+  int tx_index;
+  int tx_beats;
+  int tx_credit;
+  int tx_gap;
+  int fwd_first_cycle;
+  int fwd_final_cycle;
+  bit final_pending;
+
+  // Port reset and egress disables
+  int reset_until;
+  bit in_reset;
+  int stream_grant_cycle[STREAMS];
+  int disable_until[NUM_XPORTS];
+  int disable_last_end[NUM_XPORTS];
+
+  // Arbiter view
+  logic [STREAMS-1:0] stream_busy;
+  logic [STREAMS-1:0] stream_bypass;
+  logic [NUM_XPORTS-1:0] stream_map[STREAMS];
+  logic [NUM_XPORTS-1:0] egress_busy;
+  tg_grant_t grant_next;
+  tg_beat_t stream_beats[STREAMS][$];
+  int stream_cycles[STREAMS][$];
+  tg_meta_t stream_meta[STREAMS];
+  logic [NUM_XPORTS-1:0] stream_stomp[STREAMS];
+  int last_id[NUM_XPORTS][2];
+
+  // Event counts
+  int count_drop_vlan;
+  int count_drop_admission;
+  int count_drop_cpu_limit;
+  int count_drop_disabled;
+  int count_decision_stomp;
+
+  function automatic int max_int(input int first, input int second);
+    return first > second ? first : second;
+  endfunction
+
+  function automatic bit disabled_since(input int port, input int since);
+    return (disable_until[port] > cycle) || (disable_last_end[port] >= since);
+  endfunction
+
+  function automatic bit cut_allowed(input tb_ibm_frame frame, input int port);
+    return !CPU_INSTANCE && frame.cut_through && (port != CPU_PORT) && !(egress_fast_map[port] && !frame.speed25);
+  endfunction
+
+  // A delivered copy: contents, flags, meta, timing and order
+  function automatic void check_copy(input tb_ibm_frame frame, input int port, input int stream);
+    bit bypass;
+    logic [NUM_XPORTS-1:0] queued;
+    logic [NUM_XPORTS-1:0] stomped;
+    bit err_seen;
+    bit expect_err;
+    tg_beat_t beat;
+    int klass;
+    bypass  = stream_bypass[stream];
+    queued  = frame.queued_map();
+    stomped = frame.stomp_map();
+    check(!frame.delivered[port], $sformatf("frame %0d copy to %0d twice", frame.id, port));
+    frame.delivered[port] = 1'b1;
+    if (bypass) begin
+      check(frame.launched[port], $sformatf(
+            "frame %0d bypass copy to %0d not launched", frame.id, port));
+    end else begin
+      check(queued[port] && frame.admitted && !(port == CPU_PORT && frame.cpu_limit_drop),
+            $sformatf("frame %0d copy to %0d not expected from the buffer", frame.id, port));
+    end
+    check(stream_beats[stream].size() == frame.beats.size(), $sformatf(
+          "frame %0d copy to %0d has %0d beats, sent %0d",
+          frame.id,
+          port,
+          stream_beats[stream].size(),
+          frame.beats.size()
+          ));
+    err_seen = 1'b0;
+    for (
+        int index = 0; index < stream_beats[stream].size() && index < frame.beats.size(); index++
+    ) begin
+      beat = stream_beats[stream][index];
+      check(
+          beat.hdr == frame.beats[index].hdr && beat.sop == frame.beats[index].sop &&
+            beat.eop == frame.beats[index].eop && beat.data == frame.beats[index].data &&
+            (!beat.eop || beat.nbytes == frame.beats[index].nbytes),
+          $sformatf("frame %0d copy to %0d beat %0d differs", frame.id, port, index));
+      if (!beat.eop) begin
+        check(!beat.err, $sformatf("frame %0d err before the end", frame.id));
+      end else begin
+        err_seen = beat.err || stream_stomp[stream][port];
+      end
+      // Bypass beats go first: once the held beats have drained they follow
+      // the receive stream closely, and only the end beat may wait for the
+      // final decision
+      if (bypass && !beat.eop) begin
+        check(stream_cycles[stream][index] - max_int(frame.beat_cycle[index], frame.launch_cycle
+              ) <= 10, $sformatf(
+              "frame %0d bypass beat %0d late by %0d cycles",
+              frame.id,
+              index,
+              stream_cycles[stream][index] - frame.beat_cycle[index]
+              ));
+      end
+      if (!bypass) begin
+        check(stream_cycles[stream][index] > frame.beat_cycle[index], $sformatf(
+              "frame %0d beat %0d read before it was written", frame.id, index));
+      end
+    end
+    expect_err = frame.beats[frame.beats.size()-1].err || (bypass && stomped[port]);
+    check(err_seen == expect_err, $sformatf(
+          "frame %0d copy to %0d err %0d, expected %0d", frame.id, port, err_seen, expect_err));
+    if (!bypass) begin
+      check(!stream_stomp[stream][port], $sformatf("frame %0d stomp on a read", frame.id));
+
+      // A bad frame leaves the buffer only on a stream granted before its
+      // end was written, and a flushed frame only on one granted before
+      // the port reset
+      if (frame.beats[frame.beats.size()-1].err) begin
+        check(stream_grant_cycle[stream] <= frame.eop_cycle + 1, $sformatf(
+              "frame %0d is bad but its copy to %0d was granted at %0d after the end at %0d",
+              frame.id,
+              port,
+              stream_grant_cycle[stream],
+              frame.eop_cycle
+              ));
+      end
+      if (frame.flush_cycle >= 0) begin
+        check(stream_grant_cycle[stream] < frame.flush_cycle, $sformatf(
+              "frame %0d copy to %0d granted at %0d after the port reset at %0d",
+              frame.id,
+              port,
+              stream_grant_cycle[stream],
+              frame.flush_cycle
+              ));
+      end
+    end
+
+    // Header meta
+    check(
+        stream_meta[stream].src_speed == (frame.speed25 ? SPEED_25G : SPEED_10G) &&
+          stream_meta[stream].sof_cycle == frame.sof_cycle,
+        $sformatf("frame %0d meta speed or sof cycle", frame.id));
+    if (bypass) begin
+      check(
+          stream_meta[stream].cut && stream_meta[stream].vid == frame.early_fwd.vid &&
+            stream_meta[stream].untag_map == frame.early_fwd.untag_map &&
+            stream_meta[stream].cpu_reason == frame.early_fwd.cpu_reason,
+          $sformatf("frame %0d bypass meta", frame.id));
+    end else begin
+      check(
+          stream_meta[stream].vid == frame.final_fwd.vid &&
+            stream_meta[stream].untag_map == frame.final_fwd.untag_map &&
+            stream_meta[stream].cpu_reason == frame.final_fwd.cpu_reason,
+          $sformatf("frame %0d read meta", frame.id));
+      if (!cut_allowed(frame, port)) begin
+        check(!stream_meta[stream].cut && stream_cycles[stream][0] > frame.eop_cycle, $sformatf(
+              "frame %0d to %0d left before it was stored", frame.id, port));
+      end
+    end
+
+    // Order per egress and class
+    klass = frame.mc_class ? 1 : 0;
+    check(frame.id > last_id[port][klass], $sformatf(
+          "frame %0d to %0d class %0d after frame %0d", frame.id, port, klass, last_id[port][klass]
+          ));
+    if (frame.id > last_id[port][klass]) begin
+      last_id[port][klass] = frame.id;
+    end
+  endfunction
+
+  function automatic void finish_stream(input int stream);
+    int frame_id;
+    if (stream_beats[stream].size() == 0) begin
+      check(!stream_bypass[stream], "bypass stream released without beats");
+    end else begin
+      frame_id = int'(stream_beats[stream][0].data[31:0]);
+      check(stream_beats[stream][0].hdr && frame_id < frames.size(),
+            "stream does not start with a known header");
+      if (stream_beats[stream][0].hdr && frame_id < frames.size()) begin
+        for (int port = 0; port < NUM_XPORTS; port++) begin
+          if (stream_map[stream][port]) begin
+            check_copy(frames[frame_id], port, stream);
+          end
+        end
+      end
+    end
+    stream_beats[stream].delete();
+    stream_cycles[stream].delete();
+    stream_busy[stream] = 1'b0;
+    egress_busy = egress_busy & ~stream_map[stream];
+  endfunction
+
+  // Frame construction
+  function automatic tb_ibm_frame new_frame(input int len, input logic [NUM_XPORTS-1:0] final_map,
+                                            input bit mc_class, input bit bad, input bit drop);
+    tb_ibm_frame frame;
+    frame = new(frames.size());
+    frame.len = len;
+    frame.final_map = final_map;
+    frame.early_map = final_map;
+    frame.mc_class = mc_class;
+    frame.bad = bad;
+    frame.drop = drop;
+    frame.final_fwd = '0;
+    frame.final_fwd.valid = 1'b1;
+    frame.final_fwd.final_dec = 1'b1;
+    frame.final_fwd.drop = drop;
+    frame.final_fwd.mc_class = mc_class;
+    frame.final_fwd.port_map = final_map;
+    frame.final_fwd.untag_map = {rnd(), rnd()};
+    frame.final_fwd.cpu_reason = tg_cpu_reason_e'(rnd_range(0, 7));
+    frame.final_fwd.vid = VID_W'(rnd());
+    frame.early_fwd = frame.final_fwd;
+    frames.push_back(frame);
+    return frame;
+  endfunction
+
+  function automatic logic [NUM_XPORTS-1:0] random_map(input int low, input int high,
+                                                       input int count);
+    logic [NUM_XPORTS-1:0] map;
+    map = '0;
+    for (int index = 0; index < count; index++) begin
+      map[rnd_range(low, high)] = 1'b1;
+    end
+    return map;
+  endfunction
+
+  // Random traffic of one phase
+  task automatic queue_random(input int count, input int percent_bad, input int percent_drop,
+                              input int percent_multi, input int percent_differ, input int max_len);
+    tb_ibm_frame frame;
+    logic [NUM_XPORTS-1:0] map;
+    bit mc_class;
+    int len;
+    for (int index = 0; index < count; index++) begin
+      len = chance(70) ? rnd_range(64, 300) : rnd_range(64, max_len);
+      mc_class = 1'b0;
+      if (chance(percent_multi)) begin
+        mc_class = chance(50);
+        map = random_map(1, 8, rnd_range(2, 4));
+        if (chance(20) && !CPU_INSTANCE) begin
+          map |= CPU_BIT;
+        end
+      end else if (chance(8) && !CPU_INSTANCE) begin
+        map = CPU_BIT;
+      end else begin
+        map = random_map(CPU_INSTANCE ? 0 : 1, 8, 1);
+      end
+      frame = new_frame(len, map, mc_class, chance(percent_bad), chance(percent_drop));
+      if (!cfg.speed && chance(percent_differ)) begin
+        frame.early_map = map ^ random_map(1, 8, 1);
+        frame.early_fwd.port_map = frame.early_map;
+      end
+      // At 10G a frame may be dropped only by its final result
+      if (!cfg.speed && frame.drop && chance(50)) begin
+        frame.early_fwd.drop = 1'b0;
+      end
+      tx_queue.push_back(frame);
+    end
+  endtask
+
+  // Stimulus and checks, one pass a cycle: drive at the falling edge, let the
+  // design settle, then sample
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      drive_cycle();
+      #1;
+      sample_cycle();
+    end
+  end
+
+  task automatic drive_cycle();
+    tg_beat_t beat;
+    arb_ibm_grant = grant_next;
+    grant_next = '0;
+
+    // Port reset and egress enables
+    // Frames decided before the port reset lose every copy not yet granted
+    if (cycle < reset_until && !in_reset) begin
+      foreach (frames[index]) begin
+        if (frames[index].final_cycle >= 0 && frames[index].final_cycle < cycle &&
+            frames[index].flush_cycle < 0) begin
+          frames[index].flush_cycle = cycle;
+        end
+      end
+    end
+    in_reset = cycle < reset_until;
+    ctl.soft_reset = in_reset;
+    for (int port = 0; port < NUM_XPORTS; port++) begin
+      egress_enable_map[port] = !(disable_until[port] > cycle);
+      egress_room_map[port]   = chance(percent_room);
+    end
+
+    // Forwarding results
+    fwd = '0;
+    if (decision_frame != null) begin
+      if (cycle == fwd_first_cycle) begin
+        fwd = decision_frame.has_early ? decision_frame.early_fwd : decision_frame.final_fwd;
+      end else if (cycle == fwd_final_cycle) begin
+        fwd = decision_frame.final_fwd;
+      end
+      if (fwd.valid && fwd.final_dec) begin
+        final_pending = 1'b0;
+        decision_frame.final_cycle = cycle;
+        model_decide(decision_frame);
+      end
+    end
+
+    // Receive beats
+    rx_beat_valid = 1'b0;
+    rx_beat = '0;
+    if (tx_frame != null) begin
+      tx_credit += pace_line_rate ? (cfg.speed ? 2500 : 1000) : (chance(
+          cfg.speed ? 61 : 25
+      ) ? 4125 : 0);
+      if (in_reset) begin
+        // The receive side ends a frame in progress as bad at once
+        beat = '0;
+        beat.sop = (tx_index == 1);
+        beat.eop = 1'b1;
+        beat.err = 1'b1;
+        beat.nbytes = NBYTES_W'(LANES);
+        beat.data = {rnd(), rnd(), rnd(), rnd()};
+        send_beat(beat);
+        tx_frame.bad = 1'b1;
+        end_frame();
+      end else if (tx_credit >= 4125) begin
+        tx_credit -= 4125;
+        beat = '0;
+        beat.sop = (tx_index == 1);
+        beat.eop = (tx_index == tx_beats);
+        beat.nbytes = beat.eop ? NBYTES_W'(tx_frame.len - 16 * (tx_beats - 1)) : NBYTES_W'(LANES);
+        beat.err = beat.eop && tx_frame.bad;
+        beat.data = {rnd(), rnd(), rnd(), rnd()};
+        send_beat(beat);
+        if (beat.eop) begin
+          end_frame();
+        end
+      end
+    end else if (tx_gap > 0) begin
+      tx_gap--;
+    end else if (tx_queue.size() != 0 && !final_pending && !in_reset && init_done &&
+                 (decision_frame == null || decision_frame.final_cycle < cycle) &&
+                 (!CPU_INSTANCE || int'(free_pages) >= tx_queue[0].pages())) begin
+      start_frame();
+    end
+  endtask
+
+  task automatic send_beat(input tg_beat_t beat);
+    rx_beat_valid = 1'b1;
+    rx_beat = beat;
+    tx_frame.beats.push_back(beat);
+    tx_frame.beat_cycle.push_back(cycle);
+    if (beat.sop) begin
+      fwd_first_cycle = cycle + (chance(70) ? 2 : 3);
+      fwd_final_cycle = tx_frame.has_early ? fwd_first_cycle + rnd_range(1, 10) : -1;
+    end
+    tx_index++;
+  endtask
+
+  task automatic end_frame();
+    tx_frame.eop_cycle = cycle;
+    tx_frame = null;
+    tx_gap = pace_line_rate ? 1 : rnd_range(1, 6);
+  endtask
+
+  task automatic start_frame();
+    tg_hdr_t  header;
+    tg_beat_t beat;
+    tx_frame = tx_queue.pop_front();
+    decision_frame = tx_frame;
+    final_pending = 1'b1;
+    fwd_first_cycle = -1;
+    fwd_final_cycle = -1;
+    tx_frame.speed25 = cfg.speed;
+    tx_frame.cut_through = cfg.cut_through;
+    tx_frame.mtu = int'(cfg.mtu);
+    tx_frame.has_early = !cfg.speed && !CPU_INSTANCE;
+    if (tx_frame.has_early) begin
+      tx_frame.early_fwd.final_dec = 1'b0;
+      tx_frame.early_fwd.port_map  = tx_frame.early_map;
+    end
+    tx_frame.header_cycle = cycle;
+    tx_frame.sof_cycle = CYCLE_W'(rnd());
+    // The CPU port sends only once the exact pages are free, so its frames
+    // must always be admitted
+    tx_frame.admitted = CPU_INSTANCE ? 1'b1 : init_done && !in_reset &&
+        (int'(free_pages) >= (int'(cfg.mtu) + 16 + 255) / 256);
+    tx_beats = (tx_frame.len + 15) / 16;
+    tx_index = 0;
+    tx_credit = 0;
+    header = {rnd(), rnd(), rnd(), rnd()};
+    beat = '0;
+    beat.hdr = 1'b1;
+    beat.nbytes = NBYTES_W'(LANES);
+    beat.data = header;
+    beat.data[31:0] = tx_frame.id;
+    rx_sof_cycle = tx_frame.sof_cycle;
+    send_beat(beat);
+  endtask
+
+  // Model decision at the final result: the CPU VOQ page limit
+  function automatic void model_decide(input tb_ibm_frame frame);
+    logic [NUM_XPORTS-1:0] queued;
+    queued = frame.queued_map();
+    if (cpu_limit_phase && frame.admitted && queued[CPU_PORT]) begin
+      if (cpu_queue_pages > int'(global_cfg.cpu_page_limit)) begin
+        frame.cpu_limit_drop = 1'b1;
+      end else begin
+        cpu_queue_pages += frame.pages();
+      end
+    end
+  endfunction
+
+  task automatic sample_cycle();
+    logic [NUM_XPORTS-1:0] allowed;
+    logic [NUM_XPORTS-1:0] grantable;
+    logic [NUM_XPORTS-1:0] subset;
+    int stream;
+    int free_stream;
+    int choice;
+    int candidates[$];
+
+    // Events
+    count_drop_vlan += int'(ibm_stat_evt.drop_vlan);
+    count_drop_admission += int'(ibm_stat_evt.drop_admission);
+    count_drop_cpu_limit += int'(ibm_stat_evt.drop_cpu_limit);
+    count_drop_disabled += int'(ibm_stat_evt.drop_disabled);
+    count_decision_stomp += int'(ibm_stat_evt.decision_stomp);
+    check(free_pages <= PAGE_CNT_W'(PAGES), "free count above the page count");
+
+    // Fast-path request only on the first result, within its allowed map
+    if (ibm_arb_fast_req.valid) begin
+      check(!CPU_INSTANCE, "fast request from the CPU port");
+      check(fwd.valid && decision_frame != null && cycle == fwd_first_cycle,
+            "fast request without a first result");
+      allowed = fwd.port_map & ~CPU_BIT & egress_enable_map &
+          (cfg.speed ? egress_fast_map : ~egress_fast_map);
+      check(
+          (ibm_arb_fast_req.port_map & ~allowed) == '0 && ibm_arb_fast_req.port_map != '0 &&
+            !fwd.drop && ibm_arb_fast_req.sof_cycle == decision_frame.sof_cycle &&
+            ibm_arb_fast_req.mc_class == fwd.mc_class,
+          "fast request map");
+      check(!in_reset, "fast request in reset");
+    end
+
+    // Crossbar input
+    if (ibm_xbar_beat.valid) begin
+      stream = int'(ibm_xbar_beat.stream);
+      check(stream_busy[stream], "beat on a stream that was not granted");
+      if (!stream_bypass[stream]) begin
+        check((stream_map[stream] & ~egress_room_map) == '0, "read beat without egress room");
+      end
+      if (ibm_xbar_beat.beat.hdr) begin
+        stream_meta[stream] = ibm_xbar_beat.meta;
+      end
+      stream_beats[stream].push_back(ibm_xbar_beat.beat);
+      stream_cycles[stream].push_back(cycle);
+      if (ibm_xbar_beat.beat.eop) begin
+        stream_stomp[stream] = ibm_xbar_beat.stomp_map;
+        check(ibm_arb_release.valid && ibm_arb_release.stream == ibm_xbar_beat.stream,
+              "end beat without its release");
+      end
+    end
+    if (ibm_arb_release.valid) begin
+      stream = int'(ibm_arb_release.stream);
+      check(stream_busy[stream], "release of a free stream");
+      check(
+          (ibm_xbar_beat.valid && ibm_xbar_beat.stream == ibm_arb_release.stream &&
+             ibm_xbar_beat.beat.eop) || stream_beats[stream].size() == 0,
+          "release before the end beat");
+      if (stream_busy[stream]) begin
+        finish_stream(stream);
+      end
+    end
+
+    // Arbiter: answer a fast request, otherwise maybe grant a head
+    free_stream = -1;
+    for (int index = STREAMS - 1; index >= 0; index--) begin
+      if (!stream_busy[index]) begin
+        free_stream = index;
+      end
+    end
+    grantable = ~egress_busy & egress_enable_map & ~paused_map;
+    if (ibm_arb_fast_req.valid) begin
+      subset = '0;
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        if (ibm_arb_fast_req.port_map[port] && grantable[port] && chance(percent_fast_keep)) begin
+          subset[port] = 1'b1;
+        end
+      end
+      if (subset != '0 && free_stream >= 0 && !fast_refuse && !in_reset) begin
+        grant_next.valid = 1'b1;
+        grant_next.fast = 1'b1;
+        grant_next.stream = STREAM_W'(free_stream);
+        grant_next.port_map = subset;
+        decision_frame.launched = subset;
+        decision_frame.launch_cycle = cycle + 1;
+        stream_busy[free_stream] = 1'b1;
+        stream_bypass[free_stream] = 1'b1;
+        stream_grant_cycle[free_stream] = cycle + 1;
+        stream_map[free_stream] = subset;
+        egress_busy |= subset;
+      end
+    end else if (free_stream >= 0 && !in_reset && chance(percent_grant)) begin
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        if (ibm_arb_req.uc_req[port] && grantable[port]) begin
+          candidates.push_back(port);
+        end
+      end
+      if ((ibm_arb_req.mc_req & grantable) != '0) begin
+        candidates.push_back(-1);
+      end
+      if (candidates.size() != 0) begin
+        choice = candidates[rnd_range(0, candidates.size()-1)];
+        grant_next.valid = 1'b1;
+        grant_next.stream = STREAM_W'(free_stream);
+        if (choice < 0) begin
+          subset = '0;
+          for (int port = 0; port < NUM_XPORTS; port++) begin
+            if (ibm_arb_req.mc_req[port] && grantable[port] && (subset == '0 || chance(60))) begin
+              subset[port] = 1'b1;
+            end
+          end
+          grant_next.mc = 1'b1;
+        end else begin
+          subset = NUM_XPORTS'(1) << choice;
+        end
+        grant_next.port_map = subset;
+        stream_busy[free_stream] = 1'b1;
+        stream_bypass[free_stream] = 1'b0;
+        stream_grant_cycle[free_stream] = cycle + 1;
+        stream_map[free_stream] = subset;
+        egress_busy |= subset;
+      end
+    end
+  endtask
+
+  // Phase control
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic drain(input int quiet_cycles);
+    int quiet;
+    int start;
+    quiet = 0;
+    start = cycle;
+    while (quiet < quiet_cycles) begin
+      @(posedge clk);
+      if (tx_queue.size() == 0 && tx_frame == null && stream_busy == '0 &&
+          ibm_arb_req.uc_req == '0 && ibm_arb_req.mc_req == '0 && !final_pending) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+      if (cycle - start > 400_000 || cycle > MAX_CYCLES) begin
+        check(1'b0, "traffic did not drain");
+        return;
+      end
+    end
+  endtask
+
+  task automatic setup_phase(input string name, input bit speed25, input bit cut_through,
+                             input int mtu);
+    phase_name = name;
+    cfg.speed = speed25 ? SPEED_25G : SPEED_10G;
+    cfg.cut_through = cut_through;
+    cfg.mtu = LEN_W'(mtu);
+    pace_line_rate = 1'b0;
+    percent_room = 80;
+    percent_grant = 60;
+    percent_fast_keep = 85;
+    fast_refuse = 1'b0;
+    paused_map = '0;
+    cpu_limit_phase = 1'b0;
+    cpu_queue_pages = 0;
+    global_cfg.cpu_page_limit = 7'd127;
+    for (int port = 0; port < NUM_XPORTS; port++) begin
+      egress_fast_map[port] = (port != CPU_PORT) && chance(50);
+    end
+  endtask
+
+  // End-of-phase model checks: every copy that must arrive did, event counts
+  // match, and the free list is full again
+  int checked_frames;
+  int base_vlan;
+  int base_admission;
+  int base_cpu_limit;
+  int base_stomp;
+  int base_disabled;
+
+  task automatic begin_counts();
+    checked_frames = frames.size();
+    base_vlan = count_drop_vlan;
+    base_admission = count_drop_admission;
+    base_cpu_limit = count_drop_cpu_limit;
+    base_stomp = count_decision_stomp;
+    base_disabled = count_drop_disabled;
+  endtask
+
+  task automatic end_phase();
+    tb_ibm_frame frame;
+    logic [NUM_XPORTS-1:0] must;
+    logic [NUM_XPORTS-1:0] queued;
+    int expect_vlan;
+    int expect_admission_min;
+    int expect_admission_max;
+    int expect_cpu_limit;
+    int expect_stomp;
+    drain(300);
+    wait_cycles(200);
+    expect_vlan = 0;
+    expect_admission_min = 0;
+    expect_admission_max = 0;
+    expect_cpu_limit = 0;
+    expect_stomp = 0;
+    for (int index = checked_frames; index < frames.size(); index++) begin
+      frame  = frames[index];
+      must   = frame.launched;
+      queued = frame.queued_map();
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        if (queued[port] && frame.admitted && !frame.beats[frame.beats.size()-1].err &&
+            !frame.reset_hit && !disabled_since(
+                port, frame.header_cycle
+            ) && !(port == CPU_PORT && frame.cpu_limit_drop)) begin
+          must[port] = 1'b1;
+        end
+      end
+      check((must & ~frame.delivered) == '0, $sformatf(
+            "frame %0d copies %h missing (launched %h, final %h, admitted %0d)",
+            frame.id,
+            must & ~frame.delivered,
+            frame.launched,
+            frame.final_map,
+            frame.admitted
+            ));
+      expect_vlan += int'(frame.drop);
+      if (!frame.admitted && frame.queued_map() != '0) begin
+        expect_admission_max++;
+        if (!frame.reset_hit) begin
+          expect_admission_min++;
+        end
+      end
+      expect_cpu_limit += int'(frame.cpu_limit_drop);
+      if (frame.has_early && frame.launched != '0 &&
+          (frame.drop || frame.final_map != frame.early_map)) begin
+        expect_stomp++;
+      end
+    end
+    check(count_drop_vlan - base_vlan == expect_vlan, $sformatf(
+          "drop_vlan %0d, expected %0d", count_drop_vlan - base_vlan, expect_vlan));
+    check(
+        count_drop_admission - base_admission >= expect_admission_min &&
+          count_drop_admission - base_admission <= expect_admission_max,
+        $sformatf(
+        "drop_admission %0d, expected %0d..%0d",
+        count_drop_admission - base_admission,
+        expect_admission_min,
+        expect_admission_max
+        ));
+    check(
+        count_drop_cpu_limit - base_cpu_limit == expect_cpu_limit, $sformatf(
+        "drop_cpu_limit %0d, expected %0d", count_drop_cpu_limit - base_cpu_limit, expect_cpu_limit
+        ));
+    check(count_decision_stomp - base_stomp == expect_stomp, $sformatf(
+          "decision_stomp %0d, expected %0d", count_decision_stomp - base_stomp, expect_stomp));
+    check(free_pages == PAGE_CNT_W'(PAGES), $sformatf(
+          "free pages %0d after the phase, expected %0d", free_pages, PAGES));
+    begin
+      int copies;
+      int bypass_copies;
+      int refused;
+      int bad;
+      copies = 0;
+      bypass_copies = 0;
+      refused = 0;
+      bad = 0;
+      for (int index = checked_frames; index < frames.size(); index++) begin
+        copies += $countones(frames[index].delivered);
+        bypass_copies += $countones(frames[index].launched);
+        refused += int'(!frames[index].admitted);
+        bad += int'(frames[index].beats[frames[index].beats.size()-1].err);
+      end
+      $display(
+          "tb_ibm: port %0d phase %s done at cycle %0d: %0d frames, %0d bad, %0d refused, %0d copies (%0d bypass), drops vlan %0d admission %0d cpu %0d disabled %0d, stomps %0d",
+          DUT_PORT, phase_name, cycle, frames.size() - checked_frames, bad, refused, copies,
+          bypass_copies, count_drop_vlan - base_vlan, count_drop_admission - base_admission,
+          count_drop_cpu_limit - base_cpu_limit, count_drop_disabled - base_disabled,
+          count_decision_stomp - base_stomp);
+    end
+  endtask
+
+  // Random port resets and egress disables while traffic runs
+  bit disturb;
+  always @(posedge clk) begin
+    if (rst_n && disturb && tx_queue.size() != 0) begin
+      if (!in_reset && chance(1) && chance(5)) begin
+        reset_until = cycle + (chance(50) ? rnd_range(2, 8) : rnd_range(20, 150));
+        for (int index = 0; index < frames.size(); index++) begin
+          if (frames[index].beats.size() != 0) begin
+            frames[index].reset_hit = 1'b1;
+          end
+        end
+      end
+      if (chance(1) && chance(20)) begin
+        automatic int port = rnd_range(1, 8);
+        if (disable_until[port] <= cycle) begin
+          disable_until[port] = cycle + rnd_range(30, 300);
+          disable_last_end[port] = disable_until[port];
+        end
+      end
+    end
+  end
+
+  // Phases
+  task automatic phase_random(input string name, input bit speed25, input bit cut_through,
+                              input int count, input bit with_disturb, input int grant_percent);
+    setup_phase(name, speed25, cut_through, 1518);
+    begin_counts();
+    percent_grant = grant_percent;
+    percent_room = grant_percent > 30 ? 80 : 50;
+    disturb = with_disturb;
+    queue_random(count, 6, 5, 30, 25, 1518);
+    end_phase();
+    disturb = 1'b0;
+  endtask
+
+  task automatic phase_jumbo_admission(input int held);
+    tb_ibm_frame frame;
+    bit expect_admit;
+    setup_phase($sformatf("jumbo_%0d_free", PAGES - held), 1'b1, 1'b1, MTU_MAX);
+    begin_counts();
+    fast_refuse   = 1'b1;
+    paused_map[5] = 1'b1;
+    for (int index = 0; index < held; index++) begin
+      void'(new_frame(64, NUM_XPORTS'(1) << 5, 1'b0, 1'b0, 1'b0));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    while (tx_queue.size() != 0 || tx_frame != null || final_pending) begin
+      @(posedge clk);
+    end
+    wait_cycles(100);
+    check(free_pages == PAGE_CNT_W'(PAGES - held), $sformatf(
+          "free pages %0d with %0d held, expected %0d", free_pages, held, PAGES - held));
+    frame = new_frame(MTU_MAX, NUM_XPORTS'(1) << 6, 1'b0, 1'b0, 1'b0);
+    tx_queue.push_back(frame);
+    while (tx_queue.size() != 0 || tx_frame != null || final_pending) begin
+      @(posedge clk);
+    end
+    expect_admit = (PAGES - held) >= NEED_JUMBO;
+    check(frame.admitted == expect_admit, "jumbo admission model");
+    wait_cycles(1500);
+    check(frame.delivered[6] == expect_admit, $sformatf(
+          "jumbo with %0d free pages delivered %0d", PAGES - held, frame.delivered[6]));
+    paused_map = '0;
+    end_phase();
+  endtask
+
+  task automatic phase_jumbo_bypass(input int count);
+    setup_phase("jumbo_bypass_25g", 1'b1, 1'b1, MTU_MAX);
+    begin_counts();
+    pace_line_rate = 1'b1;
+    percent_fast_keep = 100;
+    percent_room = 100;
+    egress_fast_map[3] = 1'b1;
+    for (int index = 0; index < count; index++) begin
+      void'(new_frame(MTU_MAX, NUM_XPORTS'(1) << 3, 1'b0, 1'b0, 1'b0));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    end_phase();
+    for (int index = checked_frames; index < frames.size(); index++) begin
+      check(frames[index].admitted && frames[index].launched[3], $sformatf(
+            "back-to-back jumbo %0d admitted %0d launched %h",
+            index,
+            frames[index].admitted,
+            frames[index].launched
+            ));
+    end
+    check(count_drop_admission == base_admission, "jumbo refused admission");
+  endtask
+
+  task automatic phase_cpu_limit(input int count);
+    setup_phase("cpu_limit", 1'b1, 1'b1, 1518);
+    begin_counts();
+    cpu_limit_phase = 1'b1;
+    global_cfg.cpu_page_limit = 7'd6;
+    paused_map[CPU_PORT] = 1'b1;
+    for (int index = 0; index < count; index++) begin
+      void'(new_frame(
+          rnd_range(
+              64, 900
+          ),
+          chance(
+              50
+          ) ? CPU_BIT : (CPU_BIT | random_map(
+              1, 8, 1
+          )),
+          1'b0,
+          1'b0,
+          1'b0
+      ));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    while (tx_queue.size() != 0 || tx_frame != null || final_pending) begin
+      @(posedge clk);
+    end
+    wait_cycles(300);
+    paused_map = '0;
+    end_phase();
+    check(count_drop_cpu_limit > base_cpu_limit, "CPU limit never reached");
+  endtask
+
+  // Main sequence
+  int seed;
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    rng_state = 32'h9E37_79B9 ^ unsigned'(seed * 7919 + 1 + DUT_PORT * 104_729);
+    passed = 0;
+    failed = 0;
+    done = 1'b0;
+    cycle = 0;
+    phase_name = "reset";
+    ctl = '0;
+    ctl.enable = 1'b1;
+    cfg = '0;
+    cfg.speed = SPEED_25G;
+    cfg.cut_through = 1'b1;
+    cfg.mtu = LEN_W'(1518);
+    cfg.port_vid = VID_W'(1);
+    global_cfg = '0;
+    global_cfg.cut_words = WORD_CNT_W'(3);
+    global_cfg.cpu_page_limit = 7'd127;
+    egress_fast_map = '0;
+    egress_enable_map = '1;
+    egress_room_map = '1;
+    rx_beat_valid = 1'b0;
+    rx_beat = '0;
+    rx_sof_cycle = '0;
+    fwd = '0;
+    arb_ibm_grant = '0;
+    grant_next = '0;
+    tx_frame = null;
+    decision_frame = null;
+    final_pending = 1'b0;
+    stream_busy = '0;
+    stream_bypass = '0;
+    egress_busy = '0;
+    reset_until = 0;
+    in_reset = 1'b0;
+    disturb = 1'b0;
+    for (int port = 0; port < NUM_XPORTS; port++) begin
+      disable_until[port] = 0;
+      disable_last_end[port] = -1;
+      last_id[port][0] = -1;
+      last_id[port][1] = -1;
+    end
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_map[stream]   = '0;
+      stream_stomp[stream] = '0;
+      stream_meta[stream]  = '0;
+    end
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    while (!init_done) begin
+      @(posedge clk);
+    end
+    check(free_pages == PAGE_CNT_W'(PAGES), "free list full after init");
+
+    if (CPU_INSTANCE) begin
+      phase_random("cpu_random", 1'b1, 1'b0, 400, 1'b0, 60);
+      phase_random("cpu_congested", 1'b1, 1'b0, 300, 1'b0, 4);
+      phase_random("cpu_resets", 1'b1, 1'b0, 300, 1'b1, 40);
+    end else begin
+      phase_random("random_25g", 1'b1, 1'b1, 500, 1'b0, 60);
+      phase_random("random_10g", 1'b0, 1'b1, 400, 1'b0, 60);
+      phase_random("store_forward_10g", 1'b0, 1'b0, 200, 1'b0, 60);
+      phase_random("congested_25g", 1'b1, 1'b1, 400, 1'b0, 4);
+      phase_jumbo_admission(PAGES - NEED_JUMBO);
+      phase_jumbo_admission(PAGES - NEED_JUMBO + 1);
+      phase_jumbo_bypass(8);
+      phase_cpu_limit(20);
+      phase_random("resets_25g", 1'b1, 1'b1, 500, 1'b1, 60);
+      phase_random("resets_10g", 1'b0, 1'b1, 300, 1'b1, 20);
+      phase_random("resets_congested_25g", 1'b1, 1'b1, 300, 1'b1, 5);
+    end
+    done = 1'b1;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > MAX_CYCLES) begin
+      $display("ibm: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_ibm: watchdog at cycle %0d on port %0d", cycle, DUT_PORT);
+    end
+  end
+
+endmodule

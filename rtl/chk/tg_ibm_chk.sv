@@ -1,0 +1,255 @@
+// Bound checks of the ingress buffer manager: page ownership, reads behind
+// the writer, and copy order per egress and class. Each property is one
+// boolean expression so that the open formal flow can read it as well.
+// The reset only disables the properties here, it is never flopped
+// verilator lint_off SYNCASYNCNET
+module tg_ibm_chk
+  import tg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic init_done,
+    input logic [PAGE_CNT_W-1:0] fl_count,
+    input logic fl_pop,
+    input logic [PAGE_W-1:0] fl_head_page,
+    input logic fl_push_a,
+    input logic [PAGE_W-1:0] fl_push_a_page,
+    input logic fl_push_b,
+    input logic [PAGE_W-1:0] fl_push_b_page,
+
+    input logic rd_valid,
+    input logic [PAGE_W-1:0] rd_page,
+    input logic [WORD_CNT_W-1:0] rd_word,
+    input logic [WORD_CNT_W-1:0] rd_frame_words,
+
+    input logic rx_beat_valid,
+    input logic rx_beat_hdr,
+    input logic fwd_valid,
+    input logic fwd_final,
+    input logic sof_valid,
+    input logic [PAGE_W-1:0] sof_frame,
+    input logic enq_valid,
+    input logic [PAGE_W-1:0] enq_frame,
+    input logic enq_class,
+    input logic fast_req_valid,
+    input logic fast_req_class,
+    input logic grant_valid,
+    input logic grant_fast,
+    input logic [NUM_XPORTS-1:0] grant_map,
+    input logic start_valid,
+    input logic start_empty,
+    input logic [PAGE_W-1:0] start_frame,
+    input logic [NUM_XPORTS-1:0] start_map
+);
+
+  localparam int unsigned SEQ_W = 8;
+
+  // Page ownership
+  logic [PAGES-1:0] owned_q;
+  logic [PAGE_CNT_W-1:0] owned_count;
+
+  always_comb begin
+    owned_count = '0;
+    for (int page = 0; page < PAGES; page++) begin
+      owned_count = owned_count + PAGE_CNT_W'(owned_q[page]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+    end else begin
+      if (fl_push_a) begin
+        owned_q[fl_push_a_page] <= 1'b0;
+      end
+      if (fl_push_b) begin
+        owned_q[fl_push_b_page] <= 1'b0;
+      end
+      if (fl_pop) begin
+        owned_q[fl_head_page] <= 1'b1;
+      end
+    end
+  end
+
+  a_pop_free_page :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fl_pop) || (!owned_q[fl_head_page]));
+  a_pop_init_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fl_pop) || (init_done && (fl_count != '0)));
+  a_push_a_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fl_push_a) || (owned_q[fl_push_a_page]));
+  a_push_b_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fl_push_b) || (owned_q[fl_push_b_page]));
+  a_push_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fl_push_a && fl_push_b) || (fl_push_a_page != fl_push_b_page));
+  a_push_not_popped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fl_pop && (fl_push_a || fl_push_b)) || (!(fl_push_a && (fl_push_a_page == fl_head_page)) && !(fl_push_b && (fl_push_b_page == fl_head_page))));
+  a_page_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(init_done) || ((fl_count + owned_count) == PAGE_CNT_W'(PAGES)));
+
+  // Reads stay behind the writer, on owned pages
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid) || (rd_word < rd_frame_words));
+  a_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid) || (owned_q[rd_page]));
+
+  // Every frame has its final result before the next header
+  logic final_pending_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_pending_q <= 1'b0;
+    end else if (rx_beat_valid && rx_beat_hdr) begin
+      final_pending_q <= 1'b1;
+    end else if (fwd_valid && fwd_final) begin
+      final_pending_q <= 1'b0;
+    end
+  end
+  a_final_before_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rx_beat_valid && rx_beat_hdr) || (!final_pending_q));
+
+  // Order per egress and class: frames are numbered at their header, and
+  // every copy that starts must be younger than the last one started for
+  // that egress and class
+  logic [SEQ_W-1:0] header_seq_q;
+  logic [SEQ_W-1:0] frame_seq_q[PAGES];
+  logic [PAGES-1:0] frame_class_q;
+  logic fast_class_q;
+  logic [SEQ_W-1:0] last_seq_q[2*NUM_XPORTS];
+  logic [2*NUM_XPORTS-1:0] last_valid_q;
+
+  logic launch_valid;
+  logic [NUM_XPORTS-1:0] launch_map;
+  logic [SEQ_W-1:0] launch_seq;
+  logic launch_class;
+  logic order_ok;
+
+  always_comb begin
+    launch_valid = 1'b0;
+    launch_map   = '0;
+    launch_seq   = header_seq_q;
+    launch_class = fast_class_q;
+    if (grant_valid && grant_fast) begin
+      launch_valid = 1'b1;
+      launch_map   = grant_map;
+    end else if (start_valid && !start_empty) begin
+      launch_valid = 1'b1;
+      launch_map   = start_map;
+      launch_seq   = frame_seq_q[start_frame];
+      launch_class = frame_class_q[start_frame];
+    end
+  end
+
+  // Slot of an egress and class in the last-sequence table
+  function automatic int unsigned order_slot(input int unsigned port, input logic klass);
+    return klass ? NUM_XPORTS + port : port;
+  endfunction
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int unsigned port = 0; port < NUM_XPORTS; port++) begin
+      logic [SEQ_W-1:0] distance;
+      distance = launch_seq - last_seq_q[order_slot(port, launch_class)];
+      if (launch_valid && launch_map[port] && last_valid_q[order_slot(
+              port, launch_class
+          )] && ((distance == '0) || distance[SEQ_W-1])) begin
+        order_ok = 1'b0;
+      end
+    end
+  end
+
+  logic [SEQ_W-1:0] last_seq_next[2*NUM_XPORTS];
+  logic [2*NUM_XPORTS-1:0] last_valid_next;
+
+  always_comb begin
+    last_seq_next   = last_seq_q;
+    last_valid_next = last_valid_q;
+    for (int unsigned port = 0; port < NUM_XPORTS; port++) begin
+      if (launch_valid && launch_map[port]) begin
+        last_seq_next[order_slot(port, launch_class)]   = launch_seq;
+        last_valid_next[order_slot(port, launch_class)] = 1'b1;
+      end
+    end
+
+    // Forget a last copy once it is half the number space old, so that the
+    // comparison never wraps
+    for (int slot = 0; slot < 2 * NUM_XPORTS; slot++) begin
+      if (header_seq_q - last_seq_next[slot] == SEQ_W'(1) << (SEQ_W - 1)) begin
+        last_valid_next[slot] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_seq_q  <= '0;
+      frame_class_q <= '0;
+      fast_class_q  <= 1'b0;
+      last_valid_q  <= '0;
+      for (int page = 0; page < PAGES; page++) begin
+        frame_seq_q[page] <= '0;
+      end
+      for (int slot = 0; slot < 2 * NUM_XPORTS; slot++) begin
+        last_seq_q[slot] <= '0;
+      end
+    end else begin
+      if (rx_beat_valid && rx_beat_hdr) begin
+        header_seq_q <= header_seq_q + SEQ_W'(1);
+      end
+      if (sof_valid) begin
+        frame_seq_q[sof_frame] <= header_seq_q;
+      end
+      if (enq_valid) begin
+        frame_class_q[enq_frame] <= enq_class;
+      end
+      if (fast_req_valid) begin
+        fast_class_q <= fast_req_class;
+      end
+      last_seq_q   <= last_seq_next;
+      last_valid_q <= last_valid_next;
+    end
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+
+endmodule
+
+// Checker attachment for every buffer manager instance
+bind tg_ibm tg_ibm_chk u_ibm_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(fl_init_done),
+    .fl_count(fl_count),
+    .fl_pop(fl_pop),
+    .fl_head_page(fl_head_page),
+    .fl_push_a(fl_push_a),
+    .fl_push_a_page(fl_push_a_page),
+    .fl_push_b(fl_push_b),
+    .fl_push_b_page(fl_push_b_page),
+    .rd_valid(rd_valid),
+    .rd_page(rd_addr[tg_pkg::BUF_ADDR_W-1:tg_pkg::PAGE_OFFSET_W]),
+    .rd_word(rd_word),
+    .rd_frame_words(frame_state[rd_frame].words),
+    .rx_beat_valid(rx_beat_valid),
+    .rx_beat_hdr(rx_beat.hdr),
+    .fwd_valid(fwd.valid),
+    .fwd_final(fwd.final_dec),
+    .sof_valid(sof_evt.valid),
+    .sof_frame(sof_evt.frame),
+    .enq_valid(enq.valid),
+    .enq_frame(enq.frame),
+    .enq_class(enq.mc_class),
+    .fast_req_valid(ibm_arb_fast_req.valid),
+    .fast_req_class(ibm_arb_fast_req.mc_class),
+    .grant_valid(arb_ibm_grant.valid),
+    .grant_fast(arb_ibm_grant.fast),
+    .grant_map(arb_ibm_grant.port_map),
+    .start_valid(stream_start.valid),
+    .start_empty(stream_start.empty),
+    .start_frame(stream_start.frame),
+    .start_map(stream_start.port_map)
+);

@@ -1,0 +1,264 @@
+// Ingress buffer manager of one port (or of the CPU port when PORT equals
+// NUM_PORTS). Every admitted frame is written into the port's own paged
+// buffer and queued on VOQs or the multicast queue once its forwarding result
+// is final. Copies to idle egresses leave at once through the bypass. Up to
+// four streams share the crossbar input, and the bypass always goes first.
+module tg_ibm
+  import tg_pkg::*;
+  import tg_ibm_pkg::*;
+#(
+    parameter int unsigned PORT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input tg_port_ctl_t ctl,
+    input tg_port_cfg_t cfg,
+    input tg_global_cfg_t global_cfg,
+    // Speed and usability of every egress
+    input logic [NUM_XPORTS-1:0] egress_fast_map,
+    input logic [NUM_XPORTS-1:0] egress_enable_map,
+
+    // Receive stream (RX MAC, or the CPU port for the CPU instance)
+    input logic rx_beat_valid,
+    input tg_beat_t rx_beat,
+    input logic [CYCLE_W-1:0] rx_sof_cycle,
+    input tg_fwd_t fwd,
+
+    // Arbiter
+    output tg_fast_req_t ibm_arb_fast_req,
+    output tg_arb_req_t ibm_arb_req,
+    input tg_grant_t arb_ibm_grant,
+    output tg_release_t ibm_arb_release,
+
+    // Crossbar input and egress room
+    output tg_xin_t ibm_xbar_beat,
+    input logic [NUM_XPORTS-1:0] egress_room_map,
+
+    output logic [PAGE_CNT_W-1:0] free_pages,
+    output logic init_done,
+    output tg_ibm_evt_t ibm_stat_evt
+);
+
+  // Frame table
+  logic [PAGE_W-1:0] page_link[PAGES];
+  tg_ibm_frame_state_t frame_state[PAGES];
+  tg_ibm_frame_meta_t frame_meta[PAGES];
+
+  // Free list
+  logic fl_pop;
+  logic [PAGE_W-1:0] fl_head_page;
+  logic fl_push_a;
+  logic [PAGE_W-1:0] fl_push_a_page;
+  logic fl_push_b;
+  logic [PAGE_W-1:0] fl_push_b_page;
+  logic [PAGE_CNT_W-1:0] fl_count;
+  logic fl_init_done;
+
+  // Buffer
+  logic bank_wr_valid;
+  logic [BUF_ADDR_W-1:0] bank_wr_addr;
+  logic [DATA_W-1:0] bank_wr_data;
+  logic rd_valid;
+  logic [BUF_ADDR_W-1:0] rd_addr;
+  logic [DATA_W-1:0] rd_data;
+  // Read issue position, observed by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PAGE_W-1:0] rd_frame;
+  logic [WORD_CNT_W-1:0] rd_word;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Writer to queues
+  tg_ibm_enq_t enq;
+  tg_ibm_frame_evt_t sof_evt;
+  tg_ibm_frame_evt_t alloc_evt;
+  tg_ibm_frame_evt_t release_evt;
+  tg_ibm_frame_evt_t stream_end_evt;
+  tg_ibm_start_t stream_start;
+  logic [PAGE_W-1:0] cur_frame;
+  logic cur_refs_one;
+  logic [NUM_XPORTS-1:0] voq_busy_map;
+  logic [NUM_XPORTS-1:0] mcq_uc_map;
+  logic [NUM_XPORTS-1:0] mcq_mc_map;
+  logic cpu_over;
+  logic stream_free;
+
+  // Bypass
+  logic bypass_collecting;
+  logic bypass_req;
+  logic bypass_abandon;
+  tg_meta_t bypass_meta;
+  logic bypass_decide;
+  logic [NUM_XPORTS-1:0] bypass_stomp;
+  logic bypass_active;
+  logic [STREAM_W-1:0] bypass_stream;
+  logic bypass_out_valid;
+  tg_xin_t bypass_out;
+
+  logic drop_vlan;
+  logic drop_admission;
+  logic drop_cpu_limit;
+  logic drop_disabled;
+  logic decision_stomp;
+
+  tg_ibm_free_list u_free_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pop(fl_pop),
+      .head_page(fl_head_page),
+      .push_a(fl_push_a),
+      .push_a_page(fl_push_a_page),
+      .push_b(fl_push_b),
+      .push_b_page(fl_push_b_page),
+      .count(fl_count),
+      .init_done(fl_init_done)
+  );
+
+  tg_ibm_banks u_banks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(bank_wr_valid),
+      .wr_addr(bank_wr_addr),
+      .wr_data(bank_wr_data),
+      .rd_valid(rd_valid),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  tg_ibm_writer #(
+      .PORT(PORT)
+  ) u_writer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctl(ctl),
+      .cfg(cfg),
+      .egress_fast_map(egress_fast_map),
+      .egress_enable_map(egress_enable_map),
+      .rx_beat_valid(rx_beat_valid),
+      .rx_beat(rx_beat),
+      .rx_sof_cycle(rx_sof_cycle),
+      .fwd(fwd),
+      .arb_ibm_grant(arb_ibm_grant),
+      .ibm_arb_fast_req(ibm_arb_fast_req),
+      .voq_busy_map(voq_busy_map),
+      .mcq_uc_map(mcq_uc_map),
+      .mcq_mc_map(mcq_mc_map),
+      .cpu_over(cpu_over),
+      .cur_refs_one(cur_refs_one),
+      .stream_free(stream_free),
+      .bypass_collecting(bypass_collecting),
+      .bypass_req(bypass_req),
+      .bypass_abandon(bypass_abandon),
+      .bypass_meta(bypass_meta),
+      .bypass_decide(bypass_decide),
+      .bypass_stomp(bypass_stomp),
+      .fl_init_done(fl_init_done),
+      .fl_count(fl_count),
+      .fl_head_page(fl_head_page),
+      .fl_pop(fl_pop),
+      .fl_push(fl_push_a),
+      .fl_push_page(fl_push_a_page),
+      .bank_wr_valid(bank_wr_valid),
+      .bank_wr_addr(bank_wr_addr),
+      .bank_wr_data(bank_wr_data),
+      .page_link(page_link),
+      .frame_state(frame_state),
+      .frame_meta(frame_meta),
+      .enq(enq),
+      .sof_evt(sof_evt),
+      .alloc_evt(alloc_evt),
+      .release_evt(release_evt),
+      .cur_frame(cur_frame),
+      .drop_vlan(drop_vlan),
+      .drop_admission(drop_admission),
+      .drop_cpu_limit(drop_cpu_limit),
+      .decision_stomp(decision_stomp)
+  );
+
+  tg_ibm_bypass u_bypass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_beat_valid(rx_beat_valid),
+      .rx_beat(rx_beat),
+      .collect_enable(PORT != CPU_PORT),
+      .bypass_req(bypass_req),
+      .bypass_abandon(bypass_abandon),
+      .bypass_meta(bypass_meta),
+      .fast_grant_valid(arb_ibm_grant.valid && arb_ibm_grant.fast),
+      .fast_grant_stream(arb_ibm_grant.stream),
+      .bypass_decide(bypass_decide),
+      .bypass_stomp(bypass_stomp),
+      .bypass_collecting(bypass_collecting),
+      .bypass_active(bypass_active),
+      .bypass_stream(bypass_stream),
+      .bypass_out_valid(bypass_out_valid),
+      .bypass_out(bypass_out)
+  );
+
+  tg_ibm_queues u_queues (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctl(ctl),
+      .global_cfg(global_cfg),
+      .egress_fast_map(egress_fast_map),
+      .egress_enable_map(egress_enable_map),
+      .page_link(page_link),
+      .frame_state(frame_state),
+      .frame_meta(frame_meta),
+      .enq(enq),
+      .sof_evt(sof_evt),
+      .alloc_evt(alloc_evt),
+      .release_evt(release_evt),
+      .stream_end_evt(stream_end_evt),
+      .cur_frame(cur_frame),
+      .cur_refs_one(cur_refs_one),
+      .ibm_arb_req(ibm_arb_req),
+      .arb_ibm_grant(arb_ibm_grant),
+      .stream_start(stream_start),
+      .voq_busy_map(voq_busy_map),
+      .mcq_uc_map(mcq_uc_map),
+      .mcq_mc_map(mcq_mc_map),
+      .cpu_over(cpu_over),
+      .fl_push(fl_push_b),
+      .fl_push_page(fl_push_b_page),
+      .drop_disabled(drop_disabled)
+  );
+
+  tg_ibm_reader u_reader (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stream_start(stream_start),
+      .page_link(page_link),
+      .frame_state(frame_state),
+      .frame_meta(frame_meta),
+      .bank_wr_valid(bank_wr_valid),
+      .bank_wr_bank(bank_wr_addr[BANK_W-1:0]),
+      .rd_valid(rd_valid),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data),
+      .bypass_out_valid(bypass_out_valid),
+      .bypass_out(bypass_out),
+      .bypass_active(bypass_active),
+      .bypass_stream(bypass_stream),
+      .egress_room_map(egress_room_map),
+      .ibm_xbar_beat(ibm_xbar_beat),
+      .ibm_arb_release(ibm_arb_release),
+      .stream_free(stream_free),
+      .stream_end_evt(stream_end_evt),
+      .rd_frame(rd_frame),
+      .rd_word(rd_word)
+  );
+
+  assign free_pages = fl_count;
+  assign init_done  = fl_init_done;
+
+  always_comb begin
+    ibm_stat_evt = '0;
+    ibm_stat_evt.drop_vlan = drop_vlan;
+    ibm_stat_evt.drop_admission = drop_admission;
+    ibm_stat_evt.drop_cpu_limit = drop_cpu_limit;
+    ibm_stat_evt.drop_disabled = drop_disabled;
+    ibm_stat_evt.decision_stomp = decision_stomp;
+  end
+
+endmodule

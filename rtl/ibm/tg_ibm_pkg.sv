@@ -1,0 +1,70 @@
+// Internal formats of the ingress buffer manager
+
+package tg_ibm_pkg;
+  import tg_pkg::*;
+
+  // Queues: one VOQ per egress (the CPU included), then the multicast queue
+  localparam int unsigned NUM_QUEUES = NUM_XPORTS + 1;
+  localparam int unsigned MC_QUEUE = NUM_XPORTS;
+  localparam int unsigned QUEUE_W = $clog2(NUM_QUEUES);
+
+  // A frame is referenced by the writer, at most two queues and four streams
+  localparam int unsigned REF_W = 3;
+
+  localparam int unsigned HOLD_DEPTH = 8;
+  localparam int unsigned PREFETCH_DEPTH = 4;
+
+  // Pages a frame of the largest MTU needs, plus headroom for the compare
+  localparam int unsigned NEED_W = 8;
+
+  // Queue a decided frame
+  typedef struct packed {
+    logic valid;
+    logic [PAGE_W-1:0] frame;
+    logic mc_class;
+    logic cpu;
+    logic voq;
+    logic [PORT_W-1:0] voq_port;
+    logic mc;
+    logic [NUM_XPORTS-1:0] mc_map;
+  } tg_ibm_enq_t;
+
+  // Start a read stream
+  typedef struct packed {
+    logic valid;
+    logic [STREAM_W-1:0] stream;
+    logic [PAGE_W-1:0] frame;
+    logic [NUM_XPORTS-1:0] port_map;
+    logic cut;
+    logic empty;
+  } tg_ibm_start_t;
+
+  // A frame-indexed event (start, page added, writer done, stream done)
+  typedef struct packed {
+    logic valid;
+    logic [PAGE_W-1:0] frame;
+  } tg_ibm_frame_evt_t;
+
+  // Per-frame facts kept for the read streams
+  typedef struct packed {
+    tg_speed_e speed;
+    logic cut_ok;
+    logic [CYCLE_W-1:0] sof_cycle;
+    logic [NUM_XPORTS-1:0] untag_map;
+    tg_cpu_reason_e cpu_reason;
+    logic [VID_W-1:0] vid;
+  } tg_ibm_frame_meta_t;
+
+  // Per-frame write state, where words and last page follow every committed word
+  typedef struct packed {
+    logic complete;
+    logic bad;
+    logic [NBYTES_W-1:0] nbytes;
+    logic [WORD_CNT_W-1:0] words;
+    logic [PAGE_CNT_W-1:0] pages;
+    logic [PAGE_W-1:0] last;
+    logic partial;
+    logic [PAGE_W-1:0] free_start;
+  } tg_ibm_frame_state_t;
+
+endpackage

@@ -1,0 +1,510 @@
+// Queues and frame references of one ingress. Frames are linked into 33
+// VOQs and one multicast queue, and the CPU VOQ has its own link so that a frame
+// can also sit on one other queue. Heads are offered to the arbiter, grants
+// start read streams, and heads that are bad, disabled or flushed are
+// dropped one copy a cycle. A frame whose last reference goes away is handed
+// to a page walk that returns its pages to the free list.
+module tg_ibm_queues
+  import tg_pkg::*;
+  import tg_ibm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input tg_port_ctl_t ctl,
+    // Only the CPU page limit and the cut-through threshold apply here
+    // verilator lint_off UNUSEDSIGNAL
+    input tg_global_cfg_t global_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [NUM_XPORTS-1:0] egress_fast_map,
+    input logic [NUM_XPORTS-1:0] egress_enable_map,
+
+    // Frame table (written by the writer)
+    input logic [PAGE_W-1:0] page_link[PAGES],
+    input tg_ibm_frame_state_t frame_state[PAGES],
+    input tg_ibm_frame_meta_t frame_meta[PAGES],
+
+    input tg_ibm_enq_t enq,
+    input tg_ibm_frame_evt_t sof_evt,
+    input tg_ibm_frame_evt_t alloc_evt,
+    input tg_ibm_frame_evt_t release_evt,
+    input tg_ibm_frame_evt_t stream_end_evt,
+    input logic [PAGE_W-1:0] cur_frame,
+    output logic cur_refs_one,
+
+    // Arbiter
+    output tg_arb_req_t ibm_arb_req,
+    input tg_grant_t arb_ibm_grant,
+    output tg_ibm_start_t stream_start,
+
+    // Queue state for the fast path and the enqueue
+    output logic [NUM_XPORTS-1:0] voq_busy_map,
+    output logic [NUM_XPORTS-1:0] mcq_uc_map,
+    output logic [NUM_XPORTS-1:0] mcq_mc_map,
+    output logic cpu_over,
+
+    // Pages of released frames
+    output logic fl_push,
+    output logic [PAGE_W-1:0] fl_push_page,
+
+    output logic drop_disabled
+);
+
+  // Queue state
+  logic [PAGE_W-1:0] queue_head_q[NUM_QUEUES];
+  logic [PAGE_W-1:0] queue_tail_q[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] queue_valid_q;
+  logic [PAGE_W-1:0] next_frame_q[PAGES];
+  logic [PAGE_W-1:0] next_cpu_q[PAGES];
+  logic [NUM_XPORTS-1:0] mc_residual_q[PAGES];
+  logic [PAGES-1:0] mc_class_q;
+  logic [PAGES-1:0] in_cpu_queue_q;
+  logic [PAGE_CNT_W-1:0] mcq_uc_count_q[NUM_XPORTS];
+  logic [PAGE_CNT_W-1:0] mcq_mc_count_q[NUM_XPORTS];
+  logic [PAGE_CNT_W-1:0] cpu_pages_q;
+  logic [REF_W-1:0] refs_q[PAGES];
+  logic [PAGES-1:0] pending_free_q;
+
+  // Port reset or disable: every frame queued before it is dropped, even
+  // after the port comes back, while later frames queue normally. We mark
+  // every frame while the port is held, and a frame's mark clears when it is
+  // next queued, which cannot happen while the port is held.
+  logic flush;
+  logic [PAGES-1:0] flush_mark_q;
+  assign flush = ctl.soft_reset || !ctl.enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_mark_q <= '0;
+    end else if (flush) begin
+      flush_mark_q <= '1;
+    end else if (enq.valid) begin
+      flush_mark_q[enq.frame] <= 1'b0;
+    end
+  end
+
+  // Eligibility of a frame per egress, which reads only some of its fields
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [NUM_XPORTS-1:0] eligible_map(
+      input tg_ibm_frame_state_t state, input tg_ibm_frame_meta_t meta,
+      input logic [NUM_XPORTS-1:0] fast_map, input logic [WORD_CNT_W-1:0] cut_words);
+    logic [NUM_XPORTS-1:0] cut_map;
+    if (state.complete) begin
+      return state.bad ? '0 : '1;
+    end
+    cut_map = (meta.speed == SPEED_25G) ? '1 : ~fast_map;
+    cut_map[CPU_PORT] = 1'b0;
+    if (meta.cut_ok && (state.words >= cut_words)) begin
+      return cut_map;
+    end
+    return '0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic [NUM_XPORTS-1:0] head_eligible[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] head_bad;
+  logic [NUM_QUEUES-1:0] head_flush;
+  logic [NUM_XPORTS-1:0] voq_valid_map;
+  logic [PAGE_W-1:0] mc_head;
+  logic [NUM_XPORTS-1:0] mc_head_residual;
+  logic [NUM_XPORTS-1:0] mc_head_ready;
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_head
+    tg_ibm_frame_state_t head_state;
+    assign head_state = frame_state[queue_head_q[queue]];
+    assign head_eligible[queue] = eligible_map(
+        head_state, frame_meta[queue_head_q[queue]], egress_fast_map, global_cfg.cut_words
+    );
+    assign head_bad[queue] = queue_valid_q[queue] && head_state.complete && head_state.bad;
+    assign head_flush[queue] = queue_valid_q[queue] && (flush || flush_mark_q[queue_head_q[queue]]);
+  end
+
+  assign voq_valid_map = queue_valid_q[NUM_XPORTS-1:0];
+  assign mc_head = queue_head_q[MC_QUEUE];
+  assign mc_head_residual = mc_residual_q[mc_head];
+  // A unicast-class copy in the multicast queue waits for the VOQ to its egress
+  assign mc_head_ready = mc_head_residual & head_eligible[MC_QUEUE] & egress_enable_map &
+      (mc_class_q[mc_head] ? '1 : ~voq_valid_map);
+
+  // Requests
+  tg_arb_req_t req_next;
+  always_comb begin
+    req_next = '0;
+    for (int port = 0; port < NUM_XPORTS; port++) begin
+      req_next.uc_req[port] = queue_valid_q[port] && head_eligible[port][port] &&
+          egress_enable_map[port] && !head_flush[port];
+    end
+    req_next.mc_req = (queue_valid_q[MC_QUEUE] && !head_flush[MC_QUEUE]) ? mc_head_ready : '0;
+    req_next.mc_head_class = mc_class_q[mc_head];
+    req_next.cpu_head_words = frame_state[queue_head_q[CPU_PORT]].words;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ibm_arb_req <= '0;
+    end else begin
+      ibm_arb_req <= req_next;
+    end
+  end
+
+  // Normal grants
+  logic grant_normal;
+  logic [PORT_W-1:0] grant_port;
+  logic [QUEUE_W-1:0] grant_queue;
+  logic [PAGE_W-1:0] grant_frame;
+  logic grant_ok;
+  logic [NUM_XPORTS-1:0] grant_residual_next;
+  logic grant_pop;
+  logic grant_mc_keep;
+
+  assign grant_normal = arb_ibm_grant.valid && !arb_ibm_grant.fast;
+  always_comb begin
+    grant_port = '0;
+    for (int port = NUM_XPORTS - 1; port >= 0; port--) begin
+      if (arb_ibm_grant.port_map[port]) begin
+        grant_port = PORT_W'(port);
+      end
+    end
+  end
+  assign grant_queue = arb_ibm_grant.mc ? QUEUE_W'(MC_QUEUE) : QUEUE_W'(grant_port);
+  assign grant_frame = queue_head_q[grant_queue];
+  assign grant_residual_next = mc_head_residual & ~arb_ibm_grant.port_map;
+
+  // A grant that no longer matches the head (dropped since the request)
+  // gets an empty stream, which is released without a beat
+  always_comb begin
+    if (arb_ibm_grant.mc) begin
+      grant_ok = queue_valid_q[MC_QUEUE] && (arb_ibm_grant.port_map != '0) &&
+          ((arb_ibm_grant.port_map & ~(mc_head_residual & head_eligible[MC_QUEUE])) == '0);
+    end else begin
+      grant_ok = queue_valid_q[grant_queue] && head_eligible[grant_queue][grant_port];
+    end
+    grant_ok = grant_ok && grant_normal && !head_flush[grant_queue];
+  end
+  assign grant_pop = grant_ok && (!arb_ibm_grant.mc || (grant_residual_next == '0));
+  assign grant_mc_keep = grant_ok && arb_ibm_grant.mc && (grant_residual_next != '0);
+
+  always_comb begin
+    stream_start = '0;
+    stream_start.valid = grant_normal;
+    stream_start.stream = arb_ibm_grant.stream;
+    stream_start.frame = grant_frame;
+    stream_start.port_map = arb_ibm_grant.port_map;
+    stream_start.cut = !frame_state[grant_frame].complete;
+    stream_start.empty = !grant_ok;
+  end
+
+  // Head drops, one copy a cycle
+  logic [NUM_QUEUES-1:0] drop_candidate;
+  logic drop_any;
+  logic [QUEUE_W-1:0] drop_queue;
+  logic [PAGE_W-1:0] drop_frame;
+  logic [NUM_XPORTS-1:0] drop_pick_source;
+  logic [NUM_XPORTS-1:0] drop_bits;
+  logic [NUM_XPORTS-1:0] drop_residual_next;
+  logic drop_pop;
+
+  always_comb begin
+    for (int port = 0; port < NUM_XPORTS; port++) begin
+      drop_candidate[port] = queue_valid_q[port] &&
+          (head_flush[port] || !egress_enable_map[port] || head_bad[port]) &&
+          !(grant_normal && !arb_ibm_grant.mc && (grant_queue == QUEUE_W'(port)));
+    end
+    drop_candidate[MC_QUEUE] = queue_valid_q[MC_QUEUE] &&
+        (head_flush[MC_QUEUE] || head_bad[MC_QUEUE] ||
+         ((mc_head_residual & ~egress_enable_map) != '0)) &&
+        !(grant_normal && arb_ibm_grant.mc);
+  end
+
+  assign drop_any = drop_candidate != '0;
+  always_comb begin
+    drop_queue = '0;
+    for (int queue = NUM_QUEUES - 1; queue >= 0; queue--) begin
+      if (drop_candidate[queue]) begin
+        drop_queue = QUEUE_W'(queue);
+      end
+    end
+  end
+  assign drop_frame = queue_head_q[drop_queue];
+
+  // Multicast head: a bad frame goes whole, otherwise one copy at a time
+  assign drop_pick_source = head_flush[MC_QUEUE] ? mc_head_residual :
+      (mc_head_residual & ~egress_enable_map);
+  always_comb begin
+    drop_bits = '0;
+    if (head_bad[MC_QUEUE]) begin
+      drop_bits = mc_head_residual;
+    end else begin
+      for (int port = NUM_XPORTS - 1; port >= 0; port--) begin
+        if (drop_pick_source[port]) begin
+          drop_bits = NUM_XPORTS'(1) << port;
+        end
+      end
+    end
+  end
+  assign drop_residual_next = mc_head_residual & ~drop_bits;
+  assign drop_pop = drop_any && ((drop_queue != QUEUE_W'(MC_QUEUE)) || (drop_residual_next == '0));
+  assign drop_disabled = drop_any && !head_bad[drop_queue];
+
+  // Queue links
+  logic [NUM_QUEUES-1:0] queue_pop;
+  logic [NUM_QUEUES-1:0] queue_push;
+
+  always_comb begin
+    queue_pop  = '0;
+    queue_push = '0;
+    if (grant_pop) begin
+      queue_pop[grant_queue] = 1'b1;
+    end
+    if (drop_pop) begin
+      queue_pop[drop_queue] = 1'b1;
+    end
+    if (enq.valid && enq.cpu) begin
+      queue_push[CPU_PORT] = 1'b1;
+    end
+    if (enq.valid && enq.voq) begin
+      queue_push[enq.voq_port] = 1'b1;
+    end
+    if (enq.valid && enq.mc) begin
+      queue_push[MC_QUEUE] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        queue_head_q[queue] <= '0;
+        queue_tail_q[queue] <= '0;
+      end
+      queue_valid_q <= '0;
+    end else begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        logic single;
+        logic [PAGE_W-1:0] head_next;
+        single = queue_head_q[queue] == queue_tail_q[queue];
+        head_next = (queue == CPU_PORT) ? next_cpu_q[queue_head_q[queue]] :
+            next_frame_q[queue_head_q[queue]];
+        if (queue_pop[queue]) begin
+          if (single) begin
+            queue_valid_q[queue] <= queue_push[queue];
+            queue_head_q[queue]  <= enq.frame;
+          end else begin
+            queue_head_q[queue] <= head_next;
+          end
+        end else if (queue_push[queue] && !queue_valid_q[queue]) begin
+          queue_valid_q[queue] <= 1'b1;
+          queue_head_q[queue]  <= enq.frame;
+        end
+        if (queue_push[queue]) begin
+          queue_tail_q[queue] <= enq.frame;
+        end
+      end
+    end
+  end
+
+  // Each queue takes at most one push a cycle, so one link write each
+  logic link_other;
+  logic [QUEUE_W-1:0] link_other_queue;
+  assign link_other_queue = enq.mc ? QUEUE_W'(MC_QUEUE) : QUEUE_W'(enq.voq_port);
+  assign link_other = enq.valid && (enq.mc || enq.voq) && queue_valid_q[link_other_queue] &&
+      !(queue_pop[link_other_queue] &&
+        (queue_head_q[link_other_queue] == queue_tail_q[link_other_queue]));
+
+  always_ff @(posedge clk) begin
+    if (link_other) begin
+      next_frame_q[queue_tail_q[link_other_queue]] <= enq.frame;
+    end
+    if (enq.valid && enq.cpu && queue_valid_q[CPU_PORT] &&
+        !(queue_pop[CPU_PORT] && (queue_head_q[CPU_PORT] == queue_tail_q[CPU_PORT]))) begin
+      next_cpu_q[queue_tail_q[CPU_PORT]] <= enq.frame;
+    end
+  end
+
+  // Multicast residual maps and class
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mc_class_q <= '0;
+      for (int frame = 0; frame < PAGES; frame++) begin
+        mc_residual_q[frame] <= '0;
+      end
+    end else begin
+      if (enq.valid) begin
+        mc_class_q[enq.frame] <= enq.mc_class;
+        mc_residual_q[enq.frame] <= enq.mc ? enq.mc_map : '0;
+      end
+      if (grant_ok && arb_ibm_grant.mc) begin
+        mc_residual_q[mc_head] <= grant_residual_next;
+      end else if (drop_any && (drop_queue == QUEUE_W'(MC_QUEUE))) begin
+        mc_residual_q[mc_head] <= drop_residual_next;
+      end
+    end
+  end
+
+  // Queued copies per egress and class in the multicast queue
+  logic [NUM_XPORTS-1:0] mc_leave_map;
+  assign mc_leave_map = (grant_ok && arb_ibm_grant.mc) ? arb_ibm_grant.port_map :
+      (drop_any && (drop_queue == QUEUE_W'(MC_QUEUE))) ? drop_bits : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        mcq_uc_count_q[port] <= '0;
+        mcq_mc_count_q[port] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        logic add;
+        logic sub;
+        add = enq.valid && enq.mc && enq.mc_map[port];
+        sub = mc_leave_map[port];
+        mcq_uc_count_q[port] <= mcq_uc_count_q[port] + PAGE_CNT_W'(add && !enq.mc_class) -
+            PAGE_CNT_W'(sub && !mc_class_q[mc_head]);
+        mcq_mc_count_q[port] <= mcq_mc_count_q[port] + PAGE_CNT_W'(add && enq.mc_class) -
+            PAGE_CNT_W'(sub && mc_class_q[mc_head]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_XPORTS; port++) begin
+      mcq_uc_map[port] = mcq_uc_count_q[port] != '0;
+      mcq_mc_map[port] = mcq_mc_count_q[port] != '0;
+    end
+  end
+  assign voq_busy_map = voq_valid_map;
+
+  // Pages held by the CPU VOQ. A frame still being written adds its pages
+  // as they are taken
+  logic cpu_pop;
+  logic [PAGE_W-1:0] cpu_pop_frame;
+  logic [PAGE_CNT_W-1:0] cpu_add;
+  logic [PAGE_CNT_W-1:0] cpu_sub;
+
+  assign cpu_pop = queue_pop[CPU_PORT];
+  assign cpu_pop_frame = queue_head_q[CPU_PORT];
+  always_comb begin
+    cpu_add = '0;
+    if (enq.valid && enq.cpu) begin
+      cpu_add = frame_state[enq.frame].pages +
+          PAGE_CNT_W'(alloc_evt.valid && (alloc_evt.frame == enq.frame));
+    end
+    if (alloc_evt.valid && in_cpu_queue_q[alloc_evt.frame]) begin
+      cpu_add = cpu_add + PAGE_CNT_W'(1);
+    end
+    cpu_sub = cpu_pop ? frame_state[cpu_pop_frame].pages : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpu_pages_q <= '0;
+      in_cpu_queue_q <= '0;
+    end else begin
+      cpu_pages_q <= cpu_pages_q + cpu_add - cpu_sub;
+      if (cpu_pop) begin
+        in_cpu_queue_q[cpu_pop_frame] <= 1'b0;
+      end
+      if (enq.valid && enq.cpu) begin
+        in_cpu_queue_q[enq.frame] <= 1'b1;
+      end
+    end
+  end
+
+  assign cpu_over = cpu_pages_q > global_cfg.cpu_page_limit;
+
+  // Frame references
+  logic [PAGES-1:0] refs_zero_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int frame = 0; frame < PAGES; frame++) begin
+        refs_q[frame] <= '0;
+      end
+      refs_zero_next <= '0;
+    end else begin
+      for (int frame = 0; frame < PAGES; frame++) begin
+        logic [REF_W-1:0] refs_add;
+        logic [REF_W-1:0] refs_sub;
+        logic [REF_W-1:0] refs_next;
+        refs_add = '0;
+        refs_sub = '0;
+        if (enq.valid && (enq.frame == PAGE_W'(frame))) begin
+          refs_add = REF_W'(enq.cpu) + REF_W'(enq.voq || enq.mc);
+        end
+        if (grant_mc_keep && (grant_frame == PAGE_W'(frame))) begin
+          refs_add = refs_add + REF_W'(1);
+        end
+        if (stream_end_evt.valid && (stream_end_evt.frame == PAGE_W'(frame))) begin
+          refs_sub = refs_sub + REF_W'(1);
+        end
+        if (drop_pop && (drop_frame == PAGE_W'(frame))) begin
+          refs_sub = refs_sub + REF_W'(1);
+        end
+        if (release_evt.valid && (release_evt.frame == PAGE_W'(frame))) begin
+          refs_sub = refs_sub + REF_W'(1);
+        end
+        refs_next = refs_q[frame] + refs_add - refs_sub;
+        if (sof_evt.valid && (sof_evt.frame == PAGE_W'(frame))) begin
+          refs_q[frame] <= REF_W'(1);
+          refs_zero_next[frame] <= 1'b0;
+        end else begin
+          refs_q[frame] <= refs_next;
+          refs_zero_next[frame] <= (refs_q[frame] != '0) && (refs_next == '0);
+        end
+      end
+    end
+  end
+
+  assign cur_refs_one = refs_q[cur_frame] == REF_W'(1);
+
+  // Page walk of released frames: first page, then the rest of the chain
+  logic walk_active_q;
+  logic [PAGE_W-1:0] walk_page_q;
+  logic [PAGE_W-1:0] walk_last_q;
+  logic walk_pick_any;
+  logic [PAGE_W-1:0] walk_pick;
+  // The walk needs only the last page and the restart point of a frame
+  // verilator lint_off UNUSEDSIGNAL
+  tg_ibm_frame_state_t walk_pick_state;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign walk_pick_any = pending_free_q != '0;
+  always_comb begin
+    walk_pick = '0;
+    for (int frame = PAGES - 1; frame >= 0; frame--) begin
+      if (pending_free_q[frame]) begin
+        walk_pick = PAGE_W'(frame);
+      end
+    end
+  end
+  assign walk_pick_state = frame_state[walk_pick];
+
+  assign fl_push = walk_active_q || walk_pick_any;
+  assign fl_push_page = walk_active_q ? walk_page_q : walk_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_free_q <= '0;
+      walk_active_q <= 1'b0;
+      walk_page_q <= '0;
+      walk_last_q <= '0;
+    end else begin
+      if (walk_active_q) begin
+        if (walk_page_q == walk_last_q) begin
+          walk_active_q <= 1'b0;
+        end else begin
+          walk_page_q <= page_link[walk_page_q];
+        end
+      end else if (walk_pick_any) begin
+        if (walk_pick != walk_pick_state.last) begin
+          walk_active_q <= 1'b1;
+          walk_page_q <= walk_pick_state.partial ? walk_pick_state.free_start :
+              page_link[walk_pick];
+          walk_last_q <= walk_pick_state.last;
+        end
+      end
+      pending_free_q <= (pending_free_q | refs_zero_next) &
+          ~((!walk_active_q && walk_pick_any) ? (PAGES'(1) << walk_pick) : '0);
+    end
+  end
+
+endmodule

@@ -1,0 +1,316 @@
+// Read streams and crossbar input of one ingress. Each granted stream reads
+// its frame word by word, never past the last committed word, into a small
+// prefetch FIFO. One RAM read is issued a cycle, round-robin, skipping the
+// bank the writer holds. The crossbar input takes the bypass beat first,
+// otherwise a stream whose egresses all show room.
+module tg_ibm_reader
+  import tg_pkg::*;
+  import tg_ibm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input tg_ibm_start_t stream_start,
+    input logic [PAGE_W-1:0] page_link[PAGES],
+    input tg_ibm_frame_state_t frame_state[PAGES],
+    input tg_ibm_frame_meta_t frame_meta[PAGES],
+
+    // Buffer
+    input logic bank_wr_valid,
+    input logic [BANK_W-1:0] bank_wr_bank,
+    output logic rd_valid,
+    output logic [BUF_ADDR_W-1:0] rd_addr,
+    input logic [DATA_W-1:0] rd_data,
+
+    // Bypass
+    input logic bypass_out_valid,
+    input tg_xin_t bypass_out,
+    input logic bypass_active,
+    input logic [STREAM_W-1:0] bypass_stream,
+
+    input logic [NUM_XPORTS-1:0] egress_room_map,
+    output tg_xin_t ibm_xbar_beat,
+    output tg_release_t ibm_arb_release,
+
+    output logic stream_free,
+    output tg_ibm_frame_evt_t stream_end_evt,
+
+    // Read issue, for the checker
+    output logic [PAGE_W-1:0] rd_frame,
+    output logic [WORD_CNT_W-1:0] rd_word
+);
+
+  localparam int unsigned PREFETCH_CNT_W = $clog2(PREFETCH_DEPTH + 1);
+
+  logic [STREAMS-1:0] stream_active_q;
+  logic [STREAMS-1:0] stream_empty_q;
+  logic [STREAMS-1:0] stream_issued_last_q;
+  logic [PAGE_W-1:0] stream_frame_q[STREAMS];
+  logic [NUM_XPORTS-1:0] stream_map_q[STREAMS];
+  tg_meta_t stream_meta_q[STREAMS];
+  logic [WORD_CNT_W-1:0] stream_word_q[STREAMS];
+  logic [PAGE_W-1:0] stream_page_q[STREAMS];
+  logic [STREAM_W-1:0] issue_rr_q;
+  logic [STREAM_W-1:0] out_rr_q;
+
+  // Read in flight, lands in the prefetch FIFO next cycle
+  logic issue_valid_q;
+  logic [STREAM_W-1:0] issue_stream_q;
+  tg_beat_t issue_beat_q;
+
+  logic [STREAMS-1:0] fifo_push;
+  logic [STREAMS-1:0] fifo_pop;
+  tg_beat_t fifo_head[STREAMS];
+  logic [PREFETCH_CNT_W-1:0] fifo_count[STREAMS];
+  logic [STREAMS-1:0] fifo_empty;
+  // The issue credit keeps the prefetch FIFOs from filling up
+  // verilator lint_off UNUSEDSIGNAL
+  logic [STREAMS-1:0] fifo_full;
+  // verilator lint_on UNUSEDSIGNAL
+  tg_beat_t fifo_push_beat;
+
+  always_comb begin
+    fifo_push_beat = issue_beat_q;
+    fifo_push_beat.data = rd_data;
+  end
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_prefetch
+    assign fifo_push[stream] = issue_valid_q && (issue_stream_q == STREAM_W'(stream));
+
+    tg_ibm_fifo #(
+        .WIDTH($bits(tg_beat_t)),
+        .DEPTH(PREFETCH_DEPTH)
+    ) u_prefetch (
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(1'b0),
+        .push(fifo_push[stream]),
+        .push_data(fifo_push_beat),
+        .pop(fifo_pop[stream]),
+        .head_data(fifo_head[stream]),
+        .count(fifo_count[stream]),
+        .empty(fifo_empty[stream]),
+        .full(fifo_full[stream])
+    );
+  end
+
+  // Read issue
+  logic [STREAMS-1:0] issue_ready;
+  logic issue_any;
+  logic [STREAM_W-1:0] issue_pick;
+  logic [PAGE_W-1:0] issue_frame;
+  logic [WORD_CNT_W-1:0] issue_word;
+  logic [PAGE_W-1:0] issue_page;
+  // An issued word needs only the end flags and the word count of its frame
+  // verilator lint_off UNUSEDSIGNAL
+  tg_ibm_frame_state_t issue_state;
+  // verilator lint_on UNUSEDSIGNAL
+  tg_beat_t issue_beat;
+
+  // The issue test reads only the word count of each stream's frame
+  // verilator lint_off UNUSEDSIGNAL
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      tg_ibm_frame_state_t state;
+      logic [WORD_CNT_W-1:0] word;
+      logic [PREFETCH_CNT_W:0] used;
+      state = frame_state[stream_frame_q[stream]];
+      word = stream_word_q[stream];
+      used = (PREFETCH_CNT_W + 1)'(fifo_count[stream]) + (PREFETCH_CNT_W + 1)'(fifo_push[stream]);
+      issue_ready[stream] = stream_active_q[stream] && !stream_empty_q[stream] &&
+          !stream_issued_last_q[stream] && (word < state.words) &&
+          (used < (PREFETCH_CNT_W + 1)'(PREFETCH_DEPTH)) &&
+          !(bank_wr_valid && (word[BANK_W-1:0] == bank_wr_bank));
+    end
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign issue_any = issue_ready != '0;
+  always_comb begin
+    issue_pick = issue_rr_q;
+    for (int step = STREAMS - 1; step >= 0; step--) begin
+      logic [STREAM_W-1:0] candidate;
+      candidate = issue_rr_q + STREAM_W'(step);
+      if (issue_ready[candidate]) begin
+        issue_pick = candidate;
+      end
+    end
+  end
+
+  assign issue_frame = stream_frame_q[issue_pick];
+  assign issue_word  = stream_word_q[issue_pick];
+  assign issue_state = frame_state[issue_frame];
+  always_comb begin
+    if (issue_word == '0) begin
+      issue_page = issue_frame;
+    end else if (issue_word[PAGE_OFFSET_W-1:0] == '0) begin
+      issue_page = page_link[stream_page_q[issue_pick]];
+    end else begin
+      issue_page = stream_page_q[issue_pick];
+    end
+  end
+
+  always_comb begin
+    issue_beat = '0;
+    issue_beat.hdr = issue_word == '0;
+    issue_beat.sop = issue_word == WORD_CNT_W'(1);
+    issue_beat.eop = issue_state.complete && (issue_word == issue_state.words - WORD_CNT_W'(1));
+    issue_beat.err = issue_beat.eop && issue_state.bad;
+    issue_beat.nbytes = issue_beat.eop ? issue_state.nbytes : NBYTES_W'(LANES);
+  end
+
+  assign rd_valid = issue_any;
+  assign rd_addr  = {issue_page, issue_word[PAGE_OFFSET_W-1:0]};
+  assign rd_frame = issue_frame;
+  assign rd_word  = issue_word;
+
+  // Crossbar input
+  logic [STREAMS-1:0] out_ready;
+  logic out_any;
+  logic [STREAM_W-1:0] out_pick;
+  logic out_last;
+  logic [STREAMS-1:0] empty_pending;
+  logic empty_release;
+  logic [STREAM_W-1:0] empty_pick;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      out_ready[stream] = stream_active_q[stream] && !fifo_empty[stream] &&
+          ((stream_map_q[stream] & ~egress_room_map) == '0);
+    end
+  end
+
+  assign out_any = !bypass_out_valid && (out_ready != '0);
+  always_comb begin
+    out_pick = out_rr_q;
+    for (int step = STREAMS - 1; step >= 0; step--) begin
+      logic [STREAM_W-1:0] candidate;
+      candidate = out_rr_q + STREAM_W'(step);
+      if (out_ready[candidate]) begin
+        out_pick = candidate;
+      end
+    end
+  end
+  assign out_last = out_any && fifo_head[out_pick].eop;
+
+  always_comb begin
+    fifo_pop = '0;
+    if (out_any) begin
+      fifo_pop[out_pick] = 1'b1;
+    end
+  end
+
+  assign empty_pending = stream_active_q & stream_empty_q;
+  always_comb begin
+    empty_pick = '0;
+    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
+      if (empty_pending[stream]) begin
+        empty_pick = STREAM_W'(stream);
+      end
+    end
+  end
+  assign empty_release = (empty_pending != '0) && !out_last &&
+      !(bypass_out_valid && bypass_out.beat.eop);
+
+  always_comb begin
+    ibm_xbar_beat   = '0;
+    ibm_arb_release = '0;
+    if (bypass_out_valid) begin
+      ibm_xbar_beat = bypass_out;
+      if (bypass_out.beat.eop) begin
+        ibm_arb_release.valid  = 1'b1;
+        ibm_arb_release.stream = bypass_stream;
+      end
+    end else if (out_any) begin
+      ibm_xbar_beat.valid  = 1'b1;
+      ibm_xbar_beat.stream = out_pick;
+      ibm_xbar_beat.meta   = stream_meta_q[out_pick];
+      ibm_xbar_beat.beat   = fifo_head[out_pick];
+      if (out_last) begin
+        ibm_arb_release.valid  = 1'b1;
+        ibm_arb_release.stream = out_pick;
+      end
+    end
+    if (empty_release) begin
+      ibm_arb_release.valid  = 1'b1;
+      ibm_arb_release.stream = empty_pick;
+    end
+  end
+
+  assign stream_end_evt.valid = out_last;
+  assign stream_end_evt.frame = stream_frame_q[out_pick];
+
+  logic [STREAMS-1:0] bypass_busy;
+  always_comb begin
+    bypass_busy = '0;
+    if (bypass_active) begin
+      bypass_busy[bypass_stream] = 1'b1;
+    end
+  end
+  assign stream_free = (stream_active_q | bypass_busy) != '1;
+
+  // Stream state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_active_q <= '0;
+      stream_empty_q <= '0;
+      stream_issued_last_q <= '0;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        stream_frame_q[stream] <= '0;
+        stream_map_q[stream]   <= '0;
+        stream_meta_q[stream]  <= '0;
+        stream_word_q[stream]  <= '0;
+        stream_page_q[stream]  <= '0;
+      end
+      issue_rr_q <= '0;
+      out_rr_q <= '0;
+      issue_valid_q <= 1'b0;
+      issue_stream_q <= '0;
+      issue_beat_q <= '0;
+    end else begin
+      issue_valid_q <= issue_any;
+      if (issue_any) begin
+        issue_stream_q <= issue_pick;
+        issue_beat_q <= issue_beat;
+        issue_rr_q <= issue_pick + STREAM_W'(1);
+        stream_word_q[issue_pick] <= issue_word + WORD_CNT_W'(1);
+        stream_page_q[issue_pick] <= issue_page;
+        if (issue_beat.eop) begin
+          stream_issued_last_q[issue_pick] <= 1'b1;
+        end
+      end
+
+      if (out_any) begin
+        out_rr_q <= out_pick + STREAM_W'(1);
+        if (out_last) begin
+          stream_active_q[out_pick] <= 1'b0;
+        end
+      end
+      if (empty_release) begin
+        stream_active_q[empty_pick] <= 1'b0;
+      end
+
+      if (stream_start.valid) begin
+        // The stored cut-through permission is replaced by how the read started
+        // verilator lint_off UNUSEDSIGNAL
+        tg_ibm_frame_meta_t meta;
+        // verilator lint_on UNUSEDSIGNAL
+        meta = frame_meta[stream_start.frame];
+        stream_active_q[stream_start.stream] <= 1'b1;
+        stream_empty_q[stream_start.stream] <= stream_start.empty;
+        stream_issued_last_q[stream_start.stream] <= 1'b0;
+        stream_frame_q[stream_start.stream] <= stream_start.frame;
+        stream_map_q[stream_start.stream] <= stream_start.port_map;
+        stream_word_q[stream_start.stream] <= '0;
+        stream_page_q[stream_start.stream] <= stream_start.frame;
+        stream_meta_q[stream_start.stream].cut <= stream_start.cut;
+        stream_meta_q[stream_start.stream].src_speed <= meta.speed;
+        stream_meta_q[stream_start.stream].sof_cycle <= meta.sof_cycle;
+        stream_meta_q[stream_start.stream].untag_map <= meta.untag_map;
+        stream_meta_q[stream_start.stream].cpu_reason <= meta.cpu_reason;
+        stream_meta_q[stream_start.stream].vid <= meta.vid;
+      end
+    end
+  end
+
+endmodule

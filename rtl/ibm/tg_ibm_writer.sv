@@ -1,0 +1,512 @@
+// Writer and forwarding decision of one ingress. A frame is admitted at its
+// header beat when the free list holds the pages a frame of the port's MTU
+// needs, then written word by word from a fresh page, one pipeline stage
+// behind the receive stream. The fast-path request follows the first
+// forwarding result. The final result, once the fast grant is known, decides
+// which copies are queued, dropped or stomped.
+module tg_ibm_writer
+  import tg_pkg::*;
+  import tg_ibm_pkg::*;
+#(
+    parameter int unsigned PORT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input tg_port_ctl_t ctl,
+    // Only speed, cut-through mode and MTU are taken at SOF here, and the
+    // receive stream's start flag and the grant's class are not needed
+    // verilator lint_off UNUSEDSIGNAL
+    input tg_port_cfg_t cfg,
+    input logic [NUM_XPORTS-1:0] egress_fast_map,
+    input logic [NUM_XPORTS-1:0] egress_enable_map,
+
+    input logic rx_beat_valid,
+    input tg_beat_t rx_beat,
+    input logic [CYCLE_W-1:0] rx_sof_cycle,
+    input tg_fwd_t fwd,
+    input tg_grant_t arb_ibm_grant,
+    // verilator lint_on UNUSEDSIGNAL
+    output tg_fast_req_t ibm_arb_fast_req,
+
+    // Queue state seen by the fast path and the enqueue
+    input logic [NUM_XPORTS-1:0] voq_busy_map,
+    input logic [NUM_XPORTS-1:0] mcq_uc_map,
+    input logic [NUM_XPORTS-1:0] mcq_mc_map,
+    input logic cpu_over,
+    input logic cur_refs_one,
+    input logic stream_free,
+
+    // Bypass control
+    input logic bypass_collecting,
+    output logic bypass_req,
+    output logic bypass_abandon,
+    output tg_meta_t bypass_meta,
+    output logic bypass_decide,
+    output logic [NUM_XPORTS-1:0] bypass_stomp,
+
+    // Free list
+    input logic fl_init_done,
+    input logic [PAGE_CNT_W-1:0] fl_count,
+    input logic [PAGE_W-1:0] fl_head_page,
+    output logic fl_pop,
+    output logic fl_push,
+    output logic [PAGE_W-1:0] fl_push_page,
+
+    // Buffer write
+    output logic bank_wr_valid,
+    output logic [BUF_ADDR_W-1:0] bank_wr_addr,
+    output logic [DATA_W-1:0] bank_wr_data,
+
+    // Page links and frame table
+    output logic [PAGE_W-1:0] page_link[PAGES],
+    output tg_ibm_frame_state_t frame_state[PAGES],
+    output tg_ibm_frame_meta_t frame_meta[PAGES],
+
+    output tg_ibm_enq_t enq,
+    output tg_ibm_frame_evt_t sof_evt,
+    output tg_ibm_frame_evt_t alloc_evt,
+    output tg_ibm_frame_evt_t release_evt,
+    output logic [PAGE_W-1:0] cur_frame,
+
+    output logic drop_vlan,
+    output logic drop_admission,
+    output logic drop_cpu_limit,
+    output logic decision_stomp
+);
+
+  localparam logic [NUM_XPORTS-1:0] CPU_BIT = NUM_XPORTS'(1) << CPU_PORT;
+  localparam bit IS_CPU = (PORT == CPU_PORT);
+
+  // Current frame
+  logic cur_active_q;
+  logic cur_admitted_q;
+  logic [PAGE_W-1:0] cur_frame_q;
+  logic [PAGE_W-1:0] cur_page_q;
+  logic [WORD_CNT_W-1:0] cur_word_q;
+  logic [PAGE_CNT_W-1:0] cur_pages_q;
+  logic cur_eop_seen_q;
+  logic cur_trunc_q;
+  tg_speed_e cur_speed_q;
+  logic [CYCLE_W-1:0] cur_sof_cycle_q;
+  logic cur_sof_committed_q;
+  logic cur_eop_committed_q;
+  logic cur_released_q;
+
+  // Decision
+  logic cur_first_seen_q;
+  logic cur_first_early_q;
+  logic [NUM_XPORTS-1:0] cur_early_map_q;
+  logic cur_fast_pending_q;
+  logic [NUM_XPORTS-1:0] cur_launched_q;
+  logic cur_final_known_q;
+  // Kept whole, although its valid and final flags are implied
+  // verilator lint_off UNUSEDSIGNAL
+  tg_fwd_t cur_final_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic cur_enq_done_q;
+
+  // Page walk of a frame freed while it is written
+  logic walk_started_q;
+  logic [PAGE_W-1:0] walk_page_q;
+
+  // Commit stage
+  logic wc_valid_q;
+  logic wc_write_q;
+  logic wc_sof_q;
+  logic wc_eop_q;
+  logic wc_err_q;
+  logic wc_link_q;
+  logic [PAGE_W-1:0] wc_link_from_q;
+  logic [PAGE_W-1:0] wc_frame_q;
+  logic [PAGE_W-1:0] wc_page_q;
+  logic [PAGE_OFFSET_W-1:0] wc_offset_q;
+  logic [WORD_CNT_W-1:0] wc_words_q;
+  logic [PAGE_CNT_W-1:0] wc_pages_q;
+  logic [NBYTES_W-1:0] wc_nbytes_q;
+  logic [DATA_W-1:0] wc_data_q;
+  tg_speed_e wc_speed_q;
+  logic wc_cut_ok_q;
+  logic [CYCLE_W-1:0] wc_sof_cycle_q;
+
+  logic in_reset;
+  logic [LEN_W:0] mtu_sum;
+  logic [NEED_W-1:0] mtu_pages;
+  logic rx_header;
+  logic rx_data;
+  logic admit;
+  logic page_needed;
+  logic page_missing;
+  logic data_write;
+
+  assign in_reset  = ctl.soft_reset || !ctl.enable;
+  assign rx_header = rx_beat_valid && rx_beat.hdr;
+  assign rx_data   = rx_beat_valid && !rx_beat.hdr && cur_active_q && !cur_eop_seen_q;
+
+  // Admission: a frame of the MTU takes ceil((MTU + 16) / 256) pages
+  assign mtu_sum   = (LEN_W + 1)'(cfg.mtu) + (LEN_W + 1)'(16 + 255);
+  assign mtu_pages = NEED_W'(mtu_sum >> 8);
+  if (IS_CPU) begin : g_admit_cpu
+    assign admit = fl_init_done && !in_reset && (fl_count != '0);
+  end else begin : g_admit_port
+    assign admit = fl_init_done && !in_reset && (NEED_W'(fl_count) >= mtu_pages);
+  end
+
+  assign page_needed = rx_data && cur_admitted_q && !cur_trunc_q &&
+      (cur_word_q[PAGE_OFFSET_W-1:0] == '0);
+  assign page_missing = page_needed && (fl_count == '0);
+  assign data_write = rx_data && cur_admitted_q && !cur_trunc_q && !page_missing;
+  assign fl_pop = (rx_header && admit) || (page_needed && !page_missing);
+
+  // Fast-path request on the first result
+  logic fwd_first;
+  logic fwd_final;
+  logic fast_ok;
+  logic [NUM_XPORTS-1:0] speed_match_map;
+  logic [NUM_XPORTS-1:0] class_busy_map;
+  logic [NUM_XPORTS-1:0] fast_map;
+
+  assign fwd_first = fwd.valid && cur_active_q && !cur_first_seen_q;
+  assign fwd_final = fwd.valid && fwd.final_dec && cur_active_q && !cur_final_known_q;
+  assign speed_match_map = (cur_speed_q == SPEED_25G) ? egress_fast_map : ~egress_fast_map;
+  assign class_busy_map = fwd.mc_class ? mcq_mc_map : (voq_busy_map | mcq_uc_map);
+  assign fast_map = fwd.port_map & ~CPU_BIT & speed_match_map & egress_enable_map & ~class_busy_map;
+  assign fast_ok = !IS_CPU && fwd_first && !fwd.drop && bypass_collecting && stream_free &&
+      !in_reset && (fast_map != '0);
+
+  always_comb begin
+    ibm_arb_fast_req = '0;
+    ibm_arb_fast_req.valid = fast_ok;
+    ibm_arb_fast_req.mc_class = fwd.mc_class;
+    ibm_arb_fast_req.port_map = fast_ok ? fast_map : '0;
+    ibm_arb_fast_req.sof_cycle = cur_sof_cycle_q;
+  end
+
+  assign bypass_req = fast_ok;
+  assign bypass_abandon = fwd_first && !fast_ok;
+  always_comb begin
+    bypass_meta = '0;
+    bypass_meta.cut = 1'b1;
+    bypass_meta.src_speed = cur_speed_q;
+    bypass_meta.sof_cycle = cur_sof_cycle_q;
+    bypass_meta.untag_map = fwd.untag_map;
+    bypass_meta.cpu_reason = fwd.cpu_reason;
+    bypass_meta.vid = fwd.vid;
+  end
+
+  // Enqueue as soon as the final result and the fast grant are known, which
+  // may be the cycle they arrive in. The next header beat can come in the
+  // cycle after the final result, and the frame must be closed by then.
+  logic final_now;
+  // Its valid and final flags are implied as well
+  // verilator lint_off UNUSEDSIGNAL
+  tg_fwd_t final_fwd;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_XPORTS-1:0] launched_map;
+  logic enq_fire;
+  logic [NUM_XPORTS-1:0] live_map;
+  logic [NUM_XPORTS-1:0] queued_map;
+  logic [NUM_XPORTS-1:0] rest_map;
+  logic [NUM_XPORTS-1:0] rest_minus_one;
+  logic cpu_copy;
+  logic rest_single;
+  logic rest_divert;
+  logic to_voq;
+  logic to_mc;
+  logic [PORT_W-1:0] rest_port;
+
+  assign final_now = cur_final_known_q || fwd_final;
+  assign final_fwd = cur_final_known_q ? cur_final_q : fwd;
+  assign launched_map = !cur_fast_pending_q ? cur_launched_q :
+      (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
+  assign enq_fire = cur_active_q && final_now && !cur_enq_done_q && !(fwd_first && fast_ok);
+  assign live_map = final_fwd.drop ? '0 : final_fwd.port_map;
+  assign queued_map = in_reset ? '0 : (live_map & ~launched_map);
+  assign cpu_copy = queued_map[CPU_PORT];
+  assign rest_map = queued_map & ~CPU_BIT;
+  assign rest_minus_one = rest_map - NUM_XPORTS'(1);
+  assign rest_single = (rest_map != '0) && ((rest_map & rest_minus_one) == '0);
+  assign rest_divert = (rest_map & mcq_uc_map) != '0;
+  assign to_voq = rest_single && !final_fwd.mc_class && !rest_divert;
+  assign to_mc = (rest_map != '0) && !to_voq;
+
+  always_comb begin
+    rest_port = '0;
+    for (int port = NUM_XPORTS - 1; port >= 0; port--) begin
+      if (rest_map[port]) begin
+        rest_port = PORT_W'(port);
+      end
+    end
+  end
+
+  always_comb begin
+    enq = '0;
+    enq.valid = enq_fire && cur_admitted_q && ((cpu_copy && !cpu_over) || (rest_map != '0));
+    enq.frame = cur_frame_q;
+    enq.mc_class = final_fwd.mc_class;
+    enq.cpu = cpu_copy && !cpu_over;
+    enq.voq = to_voq;
+    enq.voq_port = rest_port;
+    enq.mc = to_mc;
+    enq.mc_map = rest_map;
+  end
+
+  assign bypass_decide = enq_fire;
+  assign bypass_stomp = launched_map & ~live_map;
+
+  assign drop_vlan = enq_fire && final_fwd.drop;
+  assign drop_admission = enq_fire && !cur_admitted_q && (queued_map != '0);
+  assign drop_cpu_limit = enq_fire && cur_admitted_q && cpu_copy && cpu_over;
+  assign decision_stomp = enq_fire && cur_first_early_q && (launched_map != '0) &&
+      (final_fwd.drop || (final_fwd.port_map != cur_early_map_q));
+
+  // Writer reference ends once the frame is written and decided
+  logic release_fire;
+  logic eop_commit_now;
+
+  assign eop_commit_now = wc_valid_q && wc_eop_q;
+  assign release_fire = cur_active_q && cur_admitted_q && (cur_enq_done_q || enq_fire) &&
+      !cur_released_q && (cur_eop_committed_q || eop_commit_now);
+  assign release_evt.valid = release_fire;
+  assign release_evt.frame = cur_frame_q;
+  assign cur_frame = cur_frame_q;
+
+  // Free pages behind the writer while no copy needs the frame. The first
+  // page stays until the end because it names the frame's descriptor.
+  logic [PAGE_W-1:0] committed_page;
+  logic walk_track;
+  logic walk_free;
+  logic walk_started_next;
+  logic [PAGE_W-1:0] walk_page_next;
+
+  assign committed_page = frame_state[cur_frame_q].last;
+  assign walk_track = cur_active_q && cur_admitted_q && cur_sof_committed_q && !cur_released_q;
+  assign walk_free = walk_track && walk_started_q && cur_enq_done_q && cur_refs_one &&
+      (walk_page_q != committed_page);
+
+  always_comb begin
+    walk_started_next = walk_started_q;
+    walk_page_next = walk_page_q;
+    if (walk_track && !walk_started_q && (committed_page != cur_frame_q)) begin
+      walk_started_next = 1'b1;
+      walk_page_next = page_link[cur_frame_q];
+    end else if (walk_free) begin
+      walk_page_next = page_link[walk_page_q];
+    end
+  end
+
+  assign fl_push = walk_free;
+  assign fl_push_page = walk_page_q;
+
+  // Frame and decision state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_active_q <= 1'b0;
+      cur_admitted_q <= 1'b0;
+      cur_frame_q <= '0;
+      cur_page_q <= '0;
+      cur_word_q <= '0;
+      cur_pages_q <= '0;
+      cur_eop_seen_q <= 1'b0;
+      cur_trunc_q <= 1'b0;
+      cur_speed_q <= SPEED_10G;
+      cur_sof_cycle_q <= '0;
+      cur_sof_committed_q <= 1'b0;
+      cur_eop_committed_q <= 1'b0;
+      cur_released_q <= 1'b0;
+      cur_first_seen_q <= 1'b0;
+      cur_first_early_q <= 1'b0;
+      cur_early_map_q <= '0;
+      cur_fast_pending_q <= 1'b0;
+      cur_launched_q <= '0;
+      cur_final_known_q <= 1'b0;
+      cur_final_q <= '0;
+      cur_enq_done_q <= 1'b0;
+      walk_started_q <= 1'b0;
+      walk_page_q <= '0;
+    end else begin
+      walk_started_q <= walk_started_next;
+      walk_page_q <= walk_page_next;
+
+      if (rx_data) begin
+        if (page_missing) begin
+          cur_trunc_q <= 1'b1;
+        end else if (data_write) begin
+          cur_word_q <= cur_word_q + WORD_CNT_W'(1);
+          if (page_needed) begin
+            cur_page_q  <= fl_head_page;
+            cur_pages_q <= cur_pages_q + PAGE_CNT_W'(1);
+          end
+        end
+        if (rx_beat.eop) begin
+          cur_eop_seen_q <= 1'b1;
+        end
+      end
+
+      if (wc_valid_q && wc_sof_q) begin
+        cur_sof_committed_q <= 1'b1;
+      end
+      if (eop_commit_now) begin
+        cur_eop_committed_q <= 1'b1;
+      end
+      if (release_fire) begin
+        cur_released_q <= 1'b1;
+      end
+
+      if (fwd_first) begin
+        cur_first_seen_q <= 1'b1;
+        cur_first_early_q <= !fwd.final_dec;
+        cur_early_map_q <= fwd.port_map;
+        cur_fast_pending_q <= fast_ok;
+      end
+      if (cur_fast_pending_q) begin
+        cur_fast_pending_q <= 1'b0;
+        cur_launched_q <= (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
+      end
+      if (fwd_final) begin
+        cur_final_known_q <= 1'b1;
+        cur_final_q <= fwd;
+      end
+      if (enq_fire) begin
+        cur_enq_done_q <= 1'b1;
+      end
+
+      // A header beat opens the next frame
+      if (rx_header) begin
+        cur_active_q <= 1'b1;
+        cur_admitted_q <= admit;
+        cur_frame_q <= fl_head_page;
+        cur_page_q <= fl_head_page;
+        cur_word_q <= WORD_CNT_W'(1);
+        cur_pages_q <= PAGE_CNT_W'(1);
+        cur_eop_seen_q <= 1'b0;
+        cur_trunc_q <= 1'b0;
+        cur_speed_q <= cfg.speed;
+        cur_sof_cycle_q <= rx_sof_cycle;
+        cur_sof_committed_q <= 1'b0;
+        cur_eop_committed_q <= 1'b0;
+        cur_released_q <= 1'b0;
+        cur_first_seen_q <= 1'b0;
+        cur_first_early_q <= 1'b0;
+        cur_early_map_q <= '0;
+        cur_fast_pending_q <= 1'b0;
+        cur_launched_q <= '0;
+        cur_final_known_q <= 1'b0;
+        cur_final_q <= '0;
+        cur_enq_done_q <= 1'b0;
+        walk_started_q <= 1'b0;
+      end
+    end
+  end
+
+  // Commit stage: buffer write and frame table update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wc_valid_q <= 1'b0;
+      wc_write_q <= 1'b0;
+      wc_sof_q <= 1'b0;
+      wc_eop_q <= 1'b0;
+      wc_err_q <= 1'b0;
+      wc_link_q <= 1'b0;
+      wc_link_from_q <= '0;
+      wc_frame_q <= '0;
+      wc_page_q <= '0;
+      wc_offset_q <= '0;
+      wc_words_q <= '0;
+      wc_pages_q <= '0;
+      wc_nbytes_q <= '0;
+      wc_speed_q <= SPEED_10G;
+      wc_cut_ok_q <= 1'b0;
+      wc_sof_cycle_q <= '0;
+    end else begin
+      wc_valid_q <= (rx_header && admit) || (rx_data && cur_admitted_q);
+      wc_write_q <= (rx_header && admit) || data_write;
+      wc_sof_q <= rx_header;
+      wc_eop_q <= rx_data && rx_beat.eop;
+      wc_err_q <= rx_beat.err || cur_trunc_q || page_missing;
+      wc_link_q <= data_write && page_needed;
+      wc_link_from_q <= cur_page_q;
+      wc_nbytes_q <= (cur_trunc_q || page_missing) ? NBYTES_W'(LANES) : rx_beat.nbytes;
+      if (rx_header) begin
+        wc_frame_q <= fl_head_page;
+        wc_page_q <= fl_head_page;
+        wc_offset_q <= '0;
+        wc_words_q <= WORD_CNT_W'(1);
+        wc_pages_q <= PAGE_CNT_W'(1);
+        wc_speed_q <= cfg.speed;
+        wc_cut_ok_q <= cfg.cut_through && !IS_CPU;
+        wc_sof_cycle_q <= rx_sof_cycle;
+      end else begin
+        wc_frame_q  <= cur_frame_q;
+        wc_page_q   <= (page_needed && !page_missing) ? fl_head_page : cur_page_q;
+        wc_offset_q <= cur_word_q[PAGE_OFFSET_W-1:0];
+        wc_words_q  <= data_write ? cur_word_q + WORD_CNT_W'(1) : cur_word_q;
+        wc_pages_q  <= (data_write && page_needed) ? cur_pages_q + PAGE_CNT_W'(1) : cur_pages_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_beat_valid) begin
+      wc_data_q <= rx_beat.data;
+    end
+  end
+
+  assign bank_wr_valid = wc_valid_q && wc_write_q;
+  assign bank_wr_addr = {wc_page_q, wc_offset_q};
+  assign bank_wr_data = wc_data_q;
+
+  assign sof_evt.valid = wc_valid_q && wc_sof_q;
+  assign sof_evt.frame = wc_frame_q;
+  assign alloc_evt.valid = wc_valid_q && wc_write_q && (wc_sof_q || wc_link_q);
+  assign alloc_evt.frame = wc_frame_q;
+
+  // Frame table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int frame = 0; frame < PAGES; frame++) begin
+        frame_state[frame] <= '0;
+      end
+    end else begin
+      if (wc_valid_q) begin
+        frame_state[wc_frame_q].words <= wc_words_q;
+        frame_state[wc_frame_q].pages <= wc_pages_q;
+        frame_state[wc_frame_q].last  <= wc_page_q;
+        if (wc_sof_q) begin
+          frame_state[wc_frame_q].complete <= 1'b0;
+          frame_state[wc_frame_q].bad <= 1'b0;
+          frame_state[wc_frame_q].nbytes <= NBYTES_W'(LANES);
+        end
+        if (wc_eop_q) begin
+          frame_state[wc_frame_q].complete <= 1'b1;
+          frame_state[wc_frame_q].bad <= wc_err_q;
+          frame_state[wc_frame_q].nbytes <= wc_nbytes_q;
+        end
+      end
+      if (release_fire) begin
+        frame_state[cur_frame_q].partial <= walk_started_next;
+        frame_state[cur_frame_q].free_start <= walk_page_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wc_valid_q && wc_write_q && wc_link_q) begin
+      page_link[wc_link_from_q] <= wc_page_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wc_valid_q && wc_sof_q) begin
+      frame_meta[wc_frame_q].speed <= wc_speed_q;
+      frame_meta[wc_frame_q].cut_ok <= wc_cut_ok_q;
+      frame_meta[wc_frame_q].sof_cycle <= wc_sof_cycle_q;
+    end
+    if (enq_fire && cur_admitted_q) begin
+      frame_meta[cur_frame_q].untag_map <= final_fwd.untag_map;
+      frame_meta[cur_frame_q].cpu_reason <= final_fwd.cpu_reason;
+      frame_meta[cur_frame_q].vid <= final_fwd.vid;
+    end
+  end
+
+endmodule
