@@ -1,0 +1,909 @@
+// Arbiter testbench: buffer-manager stand-ins and a reference model of the grant rules
+module tb_arbiter;
+  import tg_pkg::*;
+
+  localparam int unsigned N = NUM_XPORTS;
+  localparam int unsigned HIST = 8;
+  localparam int unsigned RATE_10G = 4;
+  localparam int unsigned RATE_25G = 10;
+  localparam int unsigned READ_BUDGET = 15;
+  localparam int unsigned HEAD_TIMEOUT = 40000;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+
+  logic clk;
+  logic rst_n;
+
+  logic [N-1:0] egress_fast_map;
+  logic [N-1:0] egress_enable_map;
+  logic [N-1:0] egress_idle_map;
+  logic [WORD_CNT_W-1:0] cpu_room_words;
+  tg_fast_req_t ibm_arb_fast_req[N];
+  tg_arb_req_t ibm_arb_req[N];
+  tg_grant_t arb_ibm_grant[N];
+  tg_release_t ibm_arb_release[N];
+  tg_xconn_t arb_xbar_conn[N];
+  tg_launch_t arb_egress_launch[N];
+
+  tg_arbiter dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .egress_fast_map(egress_fast_map),
+      .egress_enable_map(egress_enable_map),
+      .egress_idle_map(egress_idle_map),
+      .cpu_room_words(cpu_room_words),
+      .ibm_arb_fast_req(ibm_arb_fast_req),
+      .ibm_arb_req(ibm_arb_req),
+      .arb_ibm_grant(arb_ibm_grant),
+      .ibm_arb_release(ibm_arb_release),
+      .arb_xbar_conn(arb_xbar_conn),
+      .arb_egress_launch(arb_egress_launch)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Loop bound held in a variable so that the simulator keeps the loops rolled
+  int n_ports;
+
+  // Model state
+  int cyc;
+  int errors;
+  int test_errors;
+  bit m_stream_busy[N][STREAMS];
+  int m_stream_rate[N][STREAMS];
+  int m_stream_end[N][STREAMS];
+  bit m_egress_busy[N];
+  int m_egress_src[N];
+  int m_egress_stream[N];
+  int m_conn_last[N];
+  int m_last_release[N];
+
+  // Queue heads of the buffer-manager stand-ins
+  bit pend_uc[N][N];
+  bit pend_mc[N][N];
+  int pend_since_uc[N][N];
+  int pend_since_mc[N][N];
+  int cpu_words[N];
+  tg_fast_req_t fast_next[N];
+
+  // Stimulus settings
+  int p_uc;
+  int p_mc;
+  int p_cpu;
+  int p_fast;
+  int p_enable_flip;
+  int p_idle;
+  int len_min;
+  int len_max;
+  bit contention;
+  bit random_on;
+  bit room_random;
+  int room_value;
+  bit idle_block[N];
+  logic [N-1:0] enable_want;
+  logic [N-1:0] speed_want;
+  int pair_grants[N][N];
+
+  // What the DUT saw in cycle c, indexed by c % HIST
+  bit h_stream_busy[HIST][N][STREAMS];
+  int h_rate[HIST][N];
+  bit h_egress_busy[HIST][N];
+  bit h_enable[HIST][N];
+  bit h_fast_map[HIST][N];
+  bit h_uc[HIST][N][N];
+  bit h_mc[HIST][N][N];
+  bit h_wait[HIST][N][N];
+  int h_room[HIST];
+  int h_cpu_words[HIST][N];
+  bit exp_fast_valid[HIST][N];
+  bit exp_fast_map[HIST][N][N];
+  bit exp_fast_mc[HIST][N];
+  bit exp_taken[HIST][N];
+  int exp_launch_src[HIST][N];
+  int exp_launch_sof[HIST][N];
+
+  // Fairness and gap measurement
+  int wait_since[N][N];
+  int services[N][N];
+  int max_services;
+  int normal_grants;
+  int fast_grants;
+  int gap_max;
+  int gap_count;
+  int gap_hist[4];
+  int max_head_wait;
+  string max_head_pair;
+  bit waiting_at_release[N];
+
+  function automatic int stream_free_count(int i);
+    int count = 0;
+    for (int s = 0; s < STREAMS; s++) if (!m_stream_busy[i][s]) count++;
+    return count;
+  endfunction
+
+  function automatic int ingress_rate(int i);
+    int sum = 0;
+    for (int s = 0; s < STREAMS; s++) if (m_stream_busy[i][s]) sum += m_stream_rate[i][s];
+    return sum;
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    test_errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cyc, msg);
+  endtask
+
+  // Check the grants, launches and connections that appear in this cycle
+  task automatic observe();
+    int a;
+    int q;
+    int r;
+    a = (cyc + HIST - 1) % HIST;
+    q = (cyc + HIST - 2) % HIST;
+    r = (cyc + HIST - 3) % HIST;
+
+    for (int i = 0; i < n_ports; i++) begin
+      tg_grant_t g;
+      int count;
+      int speed_fast;
+      int speed_slow;
+      int rate;
+      g = arb_ibm_grant[i];
+      if (exp_fast_valid[a][i] && !(g.valid && g.fast))
+        fail($sformatf("fast grant to %0d missing", i));
+      if (!g.valid) continue;
+      if (g.port_map == '0) fail($sformatf("empty grant to %0d", i));
+      if (h_stream_busy[a][i][g.stream])
+        fail($sformatf("ingress %0d stream %0d busy", i, g.stream));
+      count = 0;
+      speed_fast = 0;
+      speed_slow = 0;
+      for (int e = 0; e < n_ports; e++) begin
+        if (!g.port_map[e]) continue;
+        count++;
+        if (h_fast_map[a][e]) speed_fast++;
+        else speed_slow++;
+        if (h_egress_busy[a][e]) fail($sformatf("egress %0d granted to %0d while busy", e, i));
+        if (!h_enable[a][e]) fail($sformatf("egress %0d granted while disabled", e));
+      end
+      if (g.fast) begin
+        fast_grants++;
+        if (!exp_fast_valid[a][i]) fail($sformatf("unexpected fast grant to %0d", i));
+        for (int e = 0; e < n_ports; e++) begin
+          if (g.port_map[e] != exp_fast_map[a][i][e]) begin
+            fail($sformatf("fast grant to %0d: egress %0d is %0d", i, e, g.port_map[e]));
+          end
+        end
+        if (g.mc != exp_fast_mc[a][i]) fail("fast grant class");
+        rate = 0;
+      end else begin
+        normal_grants++;
+        rate = 0;
+        for (int e = 0; e < n_ports; e++) begin
+          if (g.port_map[e] && exp_taken[a][e])
+            fail($sformatf("egress %0d taken by both paths", e));
+        end
+        if (!g.mc) begin
+          if (count != 1) fail("unicast grant with several egresses");
+          for (int e = 0; e < n_ports; e++) begin
+            if (!g.port_map[e]) continue;
+            if (!h_uc[q][i][e]) fail($sformatf("unicast %0d->%0d granted without a request", i, e));
+            if (e == int'(CPU_PORT) && h_room[q] < h_cpu_words[q][i]) begin
+              fail($sformatf(
+                   "CPU egress granted to %0d: %0d words, room %0d", i, h_cpu_words[q][i], h_room[q]
+                   ));
+            end
+            rate = (e == int'(CPU_PORT)) ? 0 : (h_fast_map[a][e] ? RATE_25G : RATE_10G);
+          end
+        end else begin
+          if (speed_fast != 0 && speed_slow != 0) fail("multicast grant mixes speeds");
+          if (g.port_map[CPU_PORT]) fail("multicast grant includes the CPU");
+          for (int e = 0; e < n_ports; e++) begin
+            if (g.port_map[e] && !h_mc[q][i][e])
+              fail($sformatf("multicast %0d->%0d unrequested", i, e));
+          end
+          rate = (speed_fast != 0) ? RATE_25G : RATE_10G;
+        end
+        if (h_rate[a][i] + rate > READ_BUDGET)
+          fail($sformatf("ingress %0d over its read budget", i));
+      end
+
+      // Apply the grant
+      m_stream_busy[i][g.stream] = 1'b1;
+      m_stream_rate[i][g.stream] = rate;
+      m_stream_end[i][g.stream]  = cyc + $urandom_range(len_max, len_min) - 1;
+      for (int e = 0; e < n_ports; e++) begin
+        if (!g.port_map[e]) continue;
+        if (m_egress_busy[e]) fail($sformatf("egress %0d taken twice", e));
+        if (e != int'(CPU_PORT) && waiting_at_release[e] && m_last_release[e] >= 0) begin
+          int gap;
+          gap = cyc - m_last_release[e] - 1;
+          gap_count++;
+          if (gap > gap_max) gap_max = gap;
+          gap_hist[gap>3?3 : gap]++;
+        end
+        waiting_at_release[e] = 1'b0;
+        m_egress_busy[e] = 1'b1;
+        m_egress_src[e] = i;
+        m_egress_stream[e] = g.stream;
+        if (!g.fast) begin
+          if (!g.mc) pend_uc[i][e] = 1'b0;
+          else pend_mc[i][e] = 1'b0;
+          for (int j = 0; j < n_ports; j++) begin
+            if (j == i) continue;
+            if (h_wait[r][j][e] && wait_since[j][e] >= 0 && wait_since[j][e] <= cyc - 3) begin
+              services[j][e]++;
+              if (services[j][e] > max_services) max_services = services[j][e];
+              if (services[j][e] > N - 1) begin
+                fail($sformatf(
+                     "ingress %0d passed over %0d times at egress %0d", j, services[j][e], e));
+              end
+            end
+          end
+        end
+        services[i][e] = 0;
+        if (!g.fast) pair_grants[i][e]++;
+      end
+    end
+
+    // Launch notices
+    for (int e = 0; e < n_ports; e++) begin
+      tg_launch_t l;
+      l = arb_egress_launch[e];
+      if (l.valid != exp_taken[a][e]) fail($sformatf("launch %0d valid %0d", e, l.valid));
+      if (l.valid && exp_taken[a][e]) begin
+        if (int'(l.src_port) != exp_launch_src[a][e] || int'(l.sof_cycle) != exp_launch_sof[a][e] ||
+            l.src_speed != tg_speed_e'(h_fast_map[a][exp_launch_src[a][e]])) begin
+          fail($sformatf("launch %0d fields", e));
+        end
+      end
+    end
+
+    // Connections
+    for (int e = 0; e < n_ports; e++) begin
+      bit expect_valid;
+      expect_valid = m_egress_busy[e] || (m_conn_last[e] == cyc);
+      if (arb_xbar_conn[e].valid != expect_valid) begin
+        fail($sformatf(
+             "connection %0d valid %0d, expected %0d", e, arb_xbar_conn[e].valid, expect_valid));
+      end else if (expect_valid && (int'(arb_xbar_conn[e].src_port) != m_egress_src[e] ||
+                                    int'(arb_xbar_conn[e].stream) != m_egress_stream[e])) begin
+        fail($sformatf("connection %0d source", e));
+      end
+    end
+  endtask
+
+  // Drive this cycle's inputs and predict the fast path
+  task automatic drive();
+    int c;
+    int releasing[N];
+    c = cyc % HIST;
+
+    // New heads
+    for (int i = 0; i < n_ports; i++) begin
+      if (!random_on) break;
+      if (!egress_enable_map[i] && !contention) continue;
+      for (int e = 0; e < n_ports; e++) begin
+        if (contention) begin
+          if (!pend_uc[i][e] && e != i && e != int'(CPU_PORT)) begin
+            pend_uc[i][e] = 1'b1;
+            pend_since_uc[i][e] = cyc;
+          end
+        end else begin
+          if (!pend_uc[i][e] && e != i && $urandom_range(999, 0) < p_uc) begin
+            if (e != int'(CPU_PORT) || $urandom_range(99, 0) < p_cpu) begin
+              pend_uc[i][e] = 1'b1;
+              pend_since_uc[i][e] = cyc;
+              if (e == int'(CPU_PORT)) cpu_words[i] = $urandom_range(300, 2);
+            end
+          end
+        end
+      end
+      if (!contention && $urandom_range(999, 0) < p_mc) begin
+        bit empty;
+        empty = 1'b1;
+        for (int e = 0; e < n_ports; e++) if (pend_mc[i][e]) empty = 1'b0;
+        if (empty) begin
+          for (int e = 0; e < n_ports; e++) begin
+            if (e != i && e != int'(CPU_PORT) && $urandom_range(99, 0) < 15) begin
+              pend_mc[i][e] = 1'b1;
+              pend_since_mc[i][e] = cyc;
+            end
+          end
+        end
+      end
+      if (!contention && $urandom_range(999, 0) < p_fast && stream_free_count(i) > 0) begin
+        fast_next[i].valid = 1'b1;
+        fast_next[i].mc_class = $urandom_range(1, 0);
+        fast_next[i].sof_cycle = $urandom_range(255, 0);
+        fast_next[i].port_map = '0;
+        for (int k = 0; k < $urandom_range(3, 1); k++) begin
+          fast_next[i].port_map[$urandom_range(N-1, 0)] = 1'b1;
+        end
+        fast_next[i].port_map[i] = 1'b0;
+      end
+    end
+
+    // Egress conditions, changed only here so that the model sees them
+    egress_fast_map = speed_want;
+    for (int e = 0; e < n_ports; e++) begin
+      if ($urandom_range(999, 0) < p_enable_flip) enable_want[e] = !enable_want[e];
+      egress_enable_map[e] = enable_want[e];
+      egress_idle_map[e] = !m_egress_busy[e] && !idle_block[e] && ($urandom_range(99, 0) < p_idle);
+    end
+    if (room_random && $urandom_range(9, 0) == 0) cpu_room_words = $urandom_range(600, 0);
+    if (!room_random) cpu_room_words = room_value;
+
+    // Requests
+    for (int i = 0; i < n_ports; i++) begin
+      ibm_arb_req[i] = '0;
+      for (int e = 0; e < n_ports; e++) begin
+        ibm_arb_req[i].uc_req[e] = pend_uc[i][e];
+        ibm_arb_req[i].mc_req[e] = pend_mc[i][e];
+      end
+      ibm_arb_req[i].cpu_head_words = pend_uc[i][CPU_PORT] ? WORD_CNT_W'(cpu_words[i]) : '0;
+      ibm_arb_fast_req[i] = fast_next[i];
+      fast_next[i] = '0;
+    end
+
+    // Releases: one per ingress and cycle, the lowest due stream
+    for (int i = 0; i < n_ports; i++) begin
+      releasing[i] = -1;
+      for (int s = STREAMS - 1; s >= 0; s--) begin
+        if (m_stream_busy[i][s] && m_stream_end[i][s] <= cyc) releasing[i] = s;
+      end
+      ibm_arb_release[i] = '0;
+      if (releasing[i] >= 0) begin
+        ibm_arb_release[i].valid  = 1'b1;
+        ibm_arb_release[i].stream = STREAM_W'(releasing[i]);
+      end
+    end
+
+    // What the DUT state holds in this cycle
+    for (int i = 0; i < n_ports; i++) begin
+      h_rate[c][i] = ingress_rate(i);
+      h_cpu_words[c][i] = cpu_words[i];
+      for (int s = 0; s < STREAMS; s++) h_stream_busy[c][i][s] = m_stream_busy[i][s];
+    end
+    h_room[c] = cpu_room_words;
+    for (int e = 0; e < n_ports; e++) begin
+      h_egress_busy[c][e] = m_egress_busy[e];
+      h_enable[c][e] = egress_enable_map[e];
+      h_fast_map[c][e] = egress_fast_map[e];
+    end
+
+    // Which heads are in the running for the grant stage; a 25G head over
+    // the budget keeps the ingress from asking for 10G egresses
+    for (int i = 0; i < n_ports; i++) begin
+      bit slow_hold;
+      slow_hold = 1'b0;
+      for (int e = 0; e < n_ports; e++) begin
+        if ((pend_uc[i][e] || pend_mc[i][e]) && e != int'(CPU_PORT) && egress_fast_map[e] &&
+            h_rate[c][i] + RATE_25G > READ_BUDGET) begin
+          slow_hold = 1'b1;
+        end
+      end
+      for (int e = 0; e < n_ports; e++) begin
+        bit fits;
+        h_uc[c][i][e] = pend_uc[i][e];
+        h_mc[c][i][e] = pend_mc[i][e] && e != int'(CPU_PORT);
+        if (e == int'(CPU_PORT)) fits = cpu_room_words >= cpu_words[i];
+        else begin
+          fits = h_rate[c][i] + (egress_fast_map[e] ? RATE_25G : RATE_10G) <= READ_BUDGET &&
+              (egress_fast_map[e] || !slow_hold);
+        end
+        h_wait[c][i][e] = (h_uc[c][i][e] || h_mc[c][i][e]) && egress_enable_map[i] &&
+            stream_free_count(i) > 0 && fits;
+        if (!h_wait[c][i][e]) begin
+          wait_since[i][e] = -1;
+          services[i][e]   = 0;
+        end else if (wait_since[i][e] < 0) begin
+          wait_since[i][e] = cyc;
+        end
+      end
+    end
+
+    // Fast path prediction
+    for (int e = 0; e < n_ports; e++) begin
+      int count;
+      int src;
+      count = 0;
+      src   = -1;
+      for (int i = 0; i < n_ports; i++) begin
+        if (ibm_arb_fast_req[i].valid && ibm_arb_fast_req[i].port_map[e] && egress_enable_map[i] &&
+            e != int'(CPU_PORT) && egress_fast_map[e] == egress_fast_map[i]) begin
+          count++;
+          src = i;
+        end
+      end
+      exp_taken[c][e] = count == 1 && egress_idle_map[e] && egress_enable_map[e] &&
+          !m_egress_busy[e] && stream_free_count(src) > 0;
+      exp_launch_src[c][e] = src;
+      exp_launch_sof[c][e] = (src >= 0) ? int'(ibm_arb_fast_req[src].sof_cycle) : 0;
+    end
+    for (int i = 0; i < n_ports; i++) begin
+      exp_fast_valid[c][i] = 1'b0;
+      exp_fast_mc[c][i] = ibm_arb_fast_req[i].mc_class;
+      for (int e = 0; e < n_ports; e++) begin
+        exp_fast_map[c][i][e] = exp_taken[c][e] && exp_launch_src[c][e] == i;
+        if (exp_fast_map[c][i][e]) exp_fast_valid[c][i] = 1'b1;
+      end
+    end
+
+    // Releases take effect for the next cycle
+    for (int e = 0; e < n_ports; e++) begin
+      if (m_egress_busy[e] && releasing[m_egress_src[e]] == m_egress_stream[e]) begin
+        m_egress_busy[e] = 1'b0;
+        m_conn_last[e] = cyc + 1;
+        m_last_release[e] = cyc;
+        waiting_at_release[e] = 1'b0;
+        for (int i = 0; i < n_ports; i++)
+        if (h_wait[(cyc+HIST-1)%HIST][i][e]) waiting_at_release[e] = 1'b1;
+      end
+    end
+    for (int i = 0; i < n_ports; i++) begin
+      if (releasing[i] >= 0) m_stream_busy[i][releasing[i]] = 1'b0;
+    end
+
+    // Head ages
+    for (int i = 0; i < n_ports; i++) begin
+      for (int e = 0; e < n_ports; e++) begin
+        if (pend_uc[i][e] && cyc - pend_since_uc[i][e] > max_head_wait) begin
+          max_head_wait = cyc - pend_since_uc[i][e];
+          max_head_pair = $sformatf("unicast %0d to %0d", i, e);
+        end
+        if (pend_mc[i][e] && cyc - pend_since_mc[i][e] > max_head_wait) begin
+          max_head_wait = cyc - pend_since_mc[i][e];
+          max_head_pair = $sformatf("multicast %0d to %0d", i, e);
+        end
+        if ((pend_uc[i][e] && cyc - pend_since_uc[i][e] == HEAD_TIMEOUT) ||
+            (pend_mc[i][e] && cyc - pend_since_mc[i][e] == HEAD_TIMEOUT)) begin
+          fail($sformatf("head %0d->%0d not granted in %0d cycles", i, e, HEAD_TIMEOUT));
+        end
+      end
+    end
+  endtask
+
+  // The model runs once a cycle; tests wait on it
+  event stepped;
+  bit   model_on;
+
+  always @(posedge clk) begin
+    if (model_on) begin
+      #1;
+      cyc++;
+      observe();
+      drive();
+      ->stepped;
+    end
+  end
+
+  task automatic step();
+    @(stepped);
+  endtask
+
+  task automatic quiet_settings();
+    p_uc = 0;
+    p_mc = 0;
+    p_cpu = 0;
+    p_fast = 0;
+    p_enable_flip = 0;
+    p_idle = 100;
+    len_min = 5;
+    len_max = 20;
+    contention = 1'b0;
+    random_on = 1'b0;
+    room_random = 1'b0;
+    room_value = 1000;
+  endtask
+
+  // Stop new heads and let every transfer end
+  task automatic drain();
+    random_on  = 1'b0;
+    contention = 1'b0;
+    for (int i = 0; i < n_ports; i++) begin
+      for (int e = 0; e < n_ports; e++) begin
+        pend_uc[i][e] = 1'b0;
+        pend_mc[i][e] = 1'b0;
+      end
+      fast_next[i] = '0;
+    end
+    for (int k = 0; k < 4000; k++) begin
+      bit busy;
+      step();
+      busy = 1'b0;
+      for (int i = 0; i < n_ports; i++) if (stream_free_count(i) != STREAMS) busy = 1'b1;
+      if (!busy && k > 8) break;
+    end
+    for (int i = 0; i < n_ports; i++) begin
+      if (stream_free_count(i) != STREAMS) fail($sformatf("ingress %0d streams not drained", i));
+    end
+  endtask
+
+  // Test bookkeeping
+  int passed;
+  int failed;
+
+  task automatic begin_test(string name);
+    test_errors = 0;
+    $display("test %s", name);
+  endtask
+
+  task automatic end_test(string name);
+    drain();
+    if (test_errors == 0) passed++;
+    else begin
+      failed++;
+      $display("FAILED %s: %0d errors", name, test_errors);
+    end
+  endtask
+
+  task automatic set_speeds(int mode);
+    for (int e = 0; e < n_ports; e++) begin
+      case (mode)
+        0: speed_want[e] = 1'b1;
+        1: speed_want[e] = 1'b0;
+        default: speed_want[e] = $urandom_range(1, 0);
+      endcase
+    end
+  endtask
+
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    n_ports = N;
+    $display("tb_arbiter: seed %0d, %0d crossbar ports", seed, N);
+
+    rst_n = 1'b0;
+    cyc = 0;
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    max_services = 0;
+    gap_max = 0;
+    gap_count = 0;
+    max_head_wait = 0;
+    normal_grants = 0;
+    fast_grants = 0;
+    for (int k = 0; k < 4; k++) gap_hist[k] = 0;
+    quiet_settings();
+    speed_want = '1;
+    enable_want = '1;
+    egress_fast_map = '1;
+    egress_enable_map = '1;
+    egress_idle_map = '1;
+    cpu_room_words = '0;
+    for (int i = 0; i < n_ports; i++) begin
+      ibm_arb_fast_req[i] = '0;
+      ibm_arb_req[i] = '0;
+      ibm_arb_release[i] = '0;
+      fast_next[i] = '0;
+      cpu_words[i] = 0;
+      for (int s = 0; s < STREAMS; s++) begin
+        m_stream_busy[i][s] = 1'b0;
+        m_stream_rate[i][s] = 0;
+        m_stream_end[i][s]  = 0;
+      end
+      m_egress_busy[i] = 1'b0;
+      m_egress_src[i] = 0;
+      m_egress_stream[i] = 0;
+      m_conn_last[i] = -1;
+      idle_block[i] = 1'b0;
+      m_last_release[i] = -1;
+      waiting_at_release[i] = 1'b0;
+      for (int e = 0; e < n_ports; e++) begin
+        pend_uc[i][e] = 1'b0;
+        pend_mc[i][e] = 1'b0;
+        wait_since[i][e] = -1;
+        services[i][e] = 0;
+        pair_grants[i][e] = 0;
+      end
+    end
+    for (int k = 0; k < HIST; k++) begin
+      for (int e = 0; e < n_ports; e++) begin
+        exp_taken[k][e] = 1'b0;
+        exp_fast_valid[k][e] = 1'b0;
+      end
+    end
+    model_on = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    model_on = 1'b1;
+    for (int k = 0; k < 4; k++) step();
+
+    run_tests();
+
+    $display("arbiter: normal grants %0d, fast grants %0d", normal_grants, fast_grants);
+    $display("arbiter: most grants of an egress to others while one head waited: %0d (bound %0d)",
+             max_services, N - 1);
+    $display("arbiter: longest head wait %0d cycles (%s)", max_head_wait, max_head_pair);
+    $display("arbiter: release-to-grant gaps at a waited-for egress: %0d measured, max %0d idle",
+             gap_count, gap_max);
+    $display("arbiter: gaps of 0, 1, 2, 3+ idle cycles: %0d %0d %0d %0d", gap_hist[0], gap_hist[1],
+             gap_hist[2], gap_hist[3]);
+    $display("arbiter: %0d passed, %0d failed", passed, failed);
+    if (failed != 0 || errors != 0) $fatal(1, "arbiter: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG_CYCLES * 10);
+    $fatal(1, "arbiter: watchdog expired at cycle %0d", cyc);
+  end
+
+  function automatic int busy_streams(int i);
+    return STREAMS - stream_free_count(i);
+  endfunction
+
+  task automatic run_cycles(int count);
+    for (int k = 0; k < count; k++) step();
+  endtask
+
+  // Every ingress asks for every other port at once, for a long time
+  task automatic test_full_contention();
+    int missing;
+    begin_test("full_contention");
+    quiet_settings();
+    set_speeds(2);
+    for (int i = 0; i < n_ports; i++) for (int e = 0; e < n_ports; e++) pair_grants[i][e] = 0;
+    contention = 1'b1;
+    random_on = 1'b1;
+    len_min = 5;
+    len_max = 12;
+    run_cycles(8000);
+    missing = 0;
+    for (int i = 0; i < n_ports; i++) begin
+      for (int e = 0; e < n_ports; e++) begin
+        if (e != i && e != int'(CPU_PORT) && pair_grants[i][e] == 0) missing++;
+      end
+    end
+    if (missing != 0) fail($sformatf("%0d ingress and egress pairs never granted", missing));
+    end_test("full_contention");
+  endtask
+
+  // Random heads of both classes, CPU heads, fast requests and enables
+  task automatic test_random();
+    begin_test("random_starvation");
+    quiet_settings();
+    set_speeds(2);
+    random_on = 1'b1;
+    p_uc = 3;
+    p_mc = 8;
+    p_cpu = 30;
+    p_fast = 20;
+    p_enable_flip = 1;
+    p_idle = 60;
+    len_min = 5;
+    len_max = 40;
+    room_random = 1'b1;
+    run_cycles(20000);
+    enable_want = '1;
+    end_test("random_starvation");
+  endtask
+
+  function automatic bit granted(int i, int e, bit fast);
+    return arb_ibm_grant[i].valid && arb_ibm_grant[i].fast == fast && arb_ibm_grant[i].port_map[e];
+  endfunction
+
+  // Lone requester and idle egress only
+  task automatic test_fast_single();
+    int hits;
+    begin_test("fast_single");
+    quiet_settings();
+    speed_want = '1;
+    speed_want[10] = 1'b0;
+    len_min = 30;
+    len_max = 30;
+    hits = 0;
+
+    // Occupy egress 8 through the normal path
+    pend_uc[11][8] = 1'b1;
+    run_cycles(6);
+    idle_block[7] = 1'b1;
+    enable_want[9] = 1'b0;
+
+    fast_next[1].valid = 1'b1;
+    fast_next[1].port_map = '0;
+    fast_next[1].port_map[2] = 1'b1;
+    fast_next[1].sof_cycle = 8'd77;
+    fast_next[3].valid = 1'b1;
+    fast_next[3].port_map = '0;
+    fast_next[3].port_map[5] = 1'b1;
+    fast_next[3].port_map[6] = 1'b1;
+    fast_next[4].valid = 1'b1;
+    fast_next[4].port_map = '0;
+    fast_next[4].port_map[5] = 1'b1;
+    for (int k = 7; k <= 10; k++) fast_next[4].port_map[k] = 1'b1;
+    fast_next[4].port_map[CPU_PORT] = 1'b1;
+    step();
+    step();
+    if (granted(
+            1, 2, 1'b1
+        ) && arb_egress_launch[2].valid && arb_egress_launch[2].sof_cycle == 8'd77)
+      hits++;
+    if (granted(3, 6, 1'b1) && !arb_ibm_grant[3].port_map[5]) hits++;
+    if (!arb_ibm_grant[4].valid) hits++;
+    if (hits != 3) fail($sformatf("fast path directed cases: %0d of 3 as expected", hits));
+    idle_block[7]  = 1'b0;
+    enable_want[9] = 1'b1;
+
+    // No free stream
+    for (int s = 0; s < STREAMS; s++) begin
+      fast_next[12].valid = 1'b1;
+      fast_next[12].port_map = '0;
+      fast_next[12].port_map[13+s] = 1'b1;
+      step();
+    end
+    step();
+    fast_next[12].valid = 1'b1;
+    fast_next[12].port_map = '0;
+    fast_next[12].port_map[20] = 1'b1;
+    step();
+    step();
+    if (arb_ibm_grant[12].valid) fail("fast grant with every stream busy");
+    if (busy_streams(12) != STREAMS) fail("fast grants did not fill the streams");
+    end_test("fast_single");
+  endtask
+
+  // A fast request meets a normal decision for the same egress
+  task automatic test_fast_vs_normal();
+    int fast_wins;
+    int normal_wins;
+    begin_test("fast_vs_normal");
+    quiet_settings();
+    speed_want = '1;
+    len_min = 10;
+    len_max = 10;
+    fast_wins = 0;
+    normal_wins = 0;
+    for (int offset = 0; offset <= 4; offset++) begin
+      bit fast_seen;
+      bit normal_seen;
+      fast_seen = 1'b0;
+      normal_seen = 1'b0;
+      pend_uc[1][3] = 1'b1;
+      for (int k = 0; k <= 6; k++) begin
+        if (k == offset) begin
+          fast_next[2].valid = 1'b1;
+          fast_next[2].port_map = '0;
+          fast_next[2].port_map[3] = 1'b1;
+        end
+        step();
+        if (granted(2, 3, 1'b1)) fast_seen = 1'b1;
+        if (granted(1, 3, 1'b0) && !fast_seen) normal_seen = 1'b1;
+      end
+      // Request applied in cycle c: the normal grant commits in c + 2
+      if (offset <= 2 && !(fast_seen && !normal_seen))
+        fail($sformatf("offset %0d: fast lost", offset));
+      if (offset >= 3 && !(normal_seen && !fast_seen)) begin
+        fail($sformatf("offset %0d: normal grant lost", offset));
+      end
+      if (fast_seen) fast_wins++;
+      if (normal_seen) normal_wins++;
+      run_cycles(40);
+      if (pend_uc[1][3]) fail($sformatf("offset %0d: unicast head never granted", offset));
+    end
+    $display("fast_vs_normal: fast won %0d, normal won %0d", fast_wins, normal_wins);
+    end_test("fast_vs_normal");
+  endtask
+
+  // Four streams and the read budget
+  task automatic test_stream_budget();
+    int most;
+    begin_test("stream_budget");
+    quiet_settings();
+    len_min = 300;
+    len_max = 300;
+
+    // All 10G: three read streams fit (12 of 15)
+    speed_want = '0;
+    for (int e = 1; e <= 8; e++) pend_uc[0][e] = 1'b1;
+    most = 0;
+    for (int k = 0; k < 60; k++) begin
+      step();
+      if (busy_streams(0) > most) most = busy_streams(0);
+    end
+    if (most != 3) fail($sformatf("10G read streams: %0d, expected 3", most));
+
+    // The fast path takes the fourth stream regardless of the budget
+    fast_next[0].valid = 1'b1;
+    fast_next[0].port_map = '0;
+    fast_next[0].port_map[20] = 1'b1;
+    step();
+    step();
+    if (!granted(0, 20, 1'b1)) fail("fast grant refused over the read budget");
+    drain();
+
+    // All 25G: one read stream fits
+    speed_want = '1;
+    for (int e = 1; e <= 8; e++) pend_uc[0][e] = 1'b1;
+    most = 0;
+    for (int k = 0; k < 60; k++) begin
+      step();
+      if (busy_streams(0) > most) most = busy_streams(0);
+    end
+    if (most != 1) fail($sformatf("25G read streams: %0d, expected 1", most));
+    drain();
+
+    // CPU streams reserve nothing
+    speed_want = '1;
+    room_value = 1000;
+    pend_uc[0][1] = 1'b1;
+    pend_uc[0][CPU_PORT] = 1'b1;
+    cpu_words[0] = 40;
+    most = 0;
+    for (int k = 0; k < 60; k++) begin
+      step();
+      if (busy_streams(0) > most) most = busy_streams(0);
+    end
+    if (most != 2) fail($sformatf("25G plus CPU streams: %0d, expected 2", most));
+    end_test("stream_budget");
+  endtask
+
+  // The CPU egress waits for room for the whole head
+  task automatic test_cpu_room();
+    bit got2;
+    bit got5;
+    begin_test("cpu_room");
+    quiet_settings();
+    len_min = 20;
+    len_max = 20;
+    room_value = 50;
+    pend_uc[2][CPU_PORT] = 1'b1;
+    cpu_words[2] = 100;
+    pend_uc[5][CPU_PORT] = 1'b1;
+    cpu_words[5] = 300;
+    run_cycles(200);
+    if (!pend_uc[2][CPU_PORT] || !pend_uc[5][CPU_PORT]) fail("CPU egress granted without room");
+    room_value = 150;
+    run_cycles(60);
+    got2 = !pend_uc[2][CPU_PORT];
+    got5 = !pend_uc[5][CPU_PORT];
+    if (!got2 || got5)
+      fail($sformatf("room 150: granted 100 words %0d, 300 words %0d", got2, got5));
+    room_value = 400;
+    run_cycles(60);
+    if (pend_uc[5][CPU_PORT]) fail("CPU head of 300 words not granted with room 400");
+    end_test("cpu_room");
+  endtask
+
+  // Back-to-back transfers at one egress
+  task automatic test_regrant_gap();
+    begin_test("regrant_gap");
+    quiet_settings();
+    speed_want = '1;
+    len_min = 5;
+    len_max = 9;
+    gap_max = 0;
+    gap_count = 0;
+    for (int k = 0; k < 4; k++) gap_hist[k] = 0;
+    for (int k = 0; k < 600; k++) begin
+      for (int i = 1; i <= 4; i++) begin
+        if (!pend_uc[i][5]) begin
+          pend_uc[i][5] = 1'b1;
+          pend_since_uc[i][5] = cyc;
+        end
+      end
+      step();
+    end
+    $display("regrant_gap: %0d gaps, max %0d idle cycles", gap_count, gap_max);
+    if (gap_count < 20) fail("too few back-to-back transfers measured");
+    if (gap_max > 1) fail($sformatf("gap of %0d idle cycles at one egress", gap_max));
+    end_test("regrant_gap");
+  endtask
+
+  task automatic run_tests();
+    test_fast_single();
+    test_fast_vs_normal();
+    test_stream_budget();
+    test_cpu_room();
+    test_regrant_gap();
+    test_full_contention();
+    test_random();
+  endtask
+
+endmodule

@@ -1,0 +1,27 @@
+// Crossbar: NUM_XPORTS outputs, each following its connected input and
+// stream through two register stages; several outputs on one stream
+// make the multicast fan-out
+module tg_xbar
+  import tg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input tg_xin_t ibm_xbar_beat[NUM_XPORTS],
+    input tg_xconn_t arb_xbar_conn[NUM_XPORTS],
+    output tg_xout_t xbar_egress_beat[NUM_XPORTS]
+);
+
+  for (genvar e = 0; e < NUM_XPORTS; e++) begin : g_out
+    tg_xbar_out #(
+        .PORT(e)
+    ) u_out (
+        .clk(clk),
+        .rst_n(rst_n),
+        .ibm_xbar_beat(ibm_xbar_beat),
+        .arb_xbar_conn(arb_xbar_conn[e]),
+        .xbar_egress_beat(xbar_egress_beat[e])
+    );
+  end
+
+endmodule

@@ -1,0 +1,136 @@
+// One crossbar output. The first stage selects within groups of 16
+// inputs and filters on the connected stream; the second picks the group.
+module tg_xbar_out
+  import tg_pkg::*;
+#(
+    parameter int unsigned PORT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input tg_xin_t ibm_xbar_beat[NUM_XPORTS],
+    input tg_xconn_t arb_xbar_conn,
+    output tg_xout_t xbar_egress_beat
+);
+
+  localparam int unsigned GROUP_W = (PORT_W > 4) ? 4 : PORT_W;
+  localparam int unsigned GROUP_SIZE = 1 << GROUP_W;
+  localparam int unsigned GROUPS = (NUM_XPORTS + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam int unsigned GROUP_SEL_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
+  // Everything of an output beat but its valid bit and source
+  typedef struct packed {
+    logic untag;
+    logic cut;
+    tg_speed_e src_speed;
+    logic [CYCLE_W-1:0] sof_cycle;
+    tg_cpu_reason_e cpu_reason;
+    logic [VID_W-1:0] vid;
+    tg_beat_t beat;
+  } payload_t;
+
+  logic [GROUPS-1:0] group_valid;
+  payload_t group_payload[GROUPS];
+  logic [GROUPS-1:0] group_valid_s1;
+  payload_t group_payload_s1[GROUPS];
+  logic [GROUP_SEL_W-1:0] group_sel;
+  logic [GROUP_SEL_W-1:0] group_sel_s1;
+  logic [PORT_W-1:0] src_port_s1;
+  logic out_valid;
+  payload_t out_payload;
+  logic out_valid_s2;
+  payload_t out_payload_s2;
+  logic [PORT_W-1:0] src_port_s2;
+
+  // Stage 1: select within each group
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_valid[g]   = 1'b0;
+      group_payload[g] = '0;
+      for (int k = 0; k < GROUP_SIZE; k++) begin
+        if (g * GROUP_SIZE + k < NUM_XPORTS) begin
+          if (arb_xbar_conn.src_port == PORT_W'(g * GROUP_SIZE + k)) begin
+            group_valid[g] = arb_xbar_conn.valid && ibm_xbar_beat[g*GROUP_SIZE+k].valid &&
+                ibm_xbar_beat[g*GROUP_SIZE+k].stream == arb_xbar_conn.stream;
+            group_payload[g].untag = ibm_xbar_beat[g*GROUP_SIZE+k].meta.untag_map[PORT];
+            group_payload[g].cut = ibm_xbar_beat[g*GROUP_SIZE+k].meta.cut;
+            group_payload[g].src_speed = ibm_xbar_beat[g*GROUP_SIZE+k].meta.src_speed;
+            group_payload[g].sof_cycle = ibm_xbar_beat[g*GROUP_SIZE+k].meta.sof_cycle;
+            group_payload[g].cpu_reason = ibm_xbar_beat[g*GROUP_SIZE+k].meta.cpu_reason;
+            group_payload[g].vid = ibm_xbar_beat[g*GROUP_SIZE+k].meta.vid;
+            group_payload[g].beat = ibm_xbar_beat[g*GROUP_SIZE+k].beat;
+            group_payload[g].beat.err = ibm_xbar_beat[g*GROUP_SIZE+k].beat.err ||
+                (ibm_xbar_beat[g*GROUP_SIZE+k].beat.eop &&
+                 ibm_xbar_beat[g*GROUP_SIZE+k].stomp_map[PORT]);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    group_sel = '0;
+    for (int g = 1; g < GROUPS; g++) begin
+      if (int'(arb_xbar_conn.src_port) >= g * GROUP_SIZE) group_sel = GROUP_SEL_W'(g);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_valid_s1 <= '0;
+      group_sel_s1 <= '0;
+      src_port_s1 <= '0;
+    end else begin
+      group_valid_s1 <= group_valid;
+      group_sel_s1 <= group_sel;
+      src_port_s1 <= arb_xbar_conn.src_port;
+    end
+  end
+
+  // Payload is not reset and loads only with a valid beat
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    always_ff @(posedge clk) begin
+      if (group_valid[g]) group_payload_s1[g] <= group_payload[g];
+    end
+  end
+
+  // Stage 2: select the group
+  always_comb begin
+    out_valid   = 1'b0;
+    out_payload = group_payload_s1[0];
+    for (int g = 0; g < GROUPS; g++) begin
+      if (group_sel_s1 == GROUP_SEL_W'(g)) begin
+        out_valid   = group_valid_s1[g];
+        out_payload = group_payload_s1[g];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_s2 <= 1'b0;
+    end else begin
+      out_valid_s2 <= out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid) begin
+      out_payload_s2 <= out_payload;
+      src_port_s2 <= src_port_s1;
+    end
+  end
+
+  always_comb begin
+    xbar_egress_beat.valid = out_valid_s2;
+    xbar_egress_beat.src_port = src_port_s2;
+    xbar_egress_beat.untag = out_payload_s2.untag;
+    xbar_egress_beat.cut = out_payload_s2.cut;
+    xbar_egress_beat.src_speed = out_payload_s2.src_speed;
+    xbar_egress_beat.sof_cycle = out_payload_s2.sof_cycle;
+    xbar_egress_beat.cpu_reason = out_payload_s2.cpu_reason;
+    xbar_egress_beat.vid = out_payload_s2.vid;
+    xbar_egress_beat.beat = out_payload_s2.beat;
+  end
+
+endmodule
