@@ -130,8 +130,11 @@ module tg_ibm_writer
   logic [CYCLE_W-1:0] wc_sof_cycle_q;
 
   logic in_reset;
+  // The CPU instance admits on one free page and never reads the MTU sum
+  // verilator lint_off UNUSEDSIGNAL
   logic [LEN_W:0] mtu_sum;
   logic [NEED_W-1:0] mtu_pages;
+  // verilator lint_on UNUSEDSIGNAL
   logic rx_header;
   logic rx_data;
   logic admit;
