@@ -433,6 +433,7 @@ package tg_pkg;
     logic sa_lookup_drop;
     logic learn_drop;
     logic event_drop;
+    logic inject_drop;
   } tg_global_evt_t;
 
   // Counter numbers within a port's counter block
@@ -477,6 +478,7 @@ package tg_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_SA_DROPS = 16'h0020;
   localparam logic [REG_ADDR_W-1:0] REG_LEARN_DROPS = 16'h0024;
   localparam logic [REG_ADDR_W-1:0] REG_EVENT_DROPS = 16'h0028;
+  localparam logic [REG_ADDR_W-1:0] REG_INJECT_DROPS = 16'h002C;
 
   localparam logic [REG_ADDR_W-1:0] REG_TB_BASE = 16'h0100;
   localparam logic [REG_ADDR_W-1:0] REG_TB_CTRL = 16'h0100;

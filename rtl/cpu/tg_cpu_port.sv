@@ -47,7 +47,8 @@ module tg_cpu_port
     output logic cpu_lookup_event_ready,
 
     output tg_tx_evt_t tx_stat_evt,
-    output logic event_drop
+    output logic event_drop,
+    output logic inject_drop
 );
 
   localparam int unsigned FIFO_WORDS = 640;
@@ -71,7 +72,6 @@ module tg_cpu_port
   logic event_pop;
   // Drop pulses have no counter yet and are watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic inject_drop;
   logic overflow_drop;
   /* verilator lint_on UNUSEDSIGNAL */
 

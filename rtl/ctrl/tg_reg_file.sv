@@ -56,6 +56,7 @@ module tg_reg_file
   logic [31:0] sa_drops_q;
   logic [31:0] learn_drops_q;
   logic [31:0] event_drops_q;
+  logic [31:0] inject_drops_q;
 
   // Time base
   logic [31:0] step_sec_lo_q;
@@ -171,7 +172,7 @@ module tg_reg_file
     logic hit;
     hit = 1'b0;
     if (addr[1:0] == 2'b00) begin
-      if (addr <= REG_EVENT_DROPS) begin
+      if (addr <= REG_INJECT_DROPS) begin
         hit = 1'b1;
       end else if (addr >= REG_TB_CTRL && addr <= REG_TB_PPS_FRAC) begin
         hit = 1'b1;
@@ -218,6 +219,7 @@ module tg_reg_file
       sa_drops_q <= '0;
       learn_drops_q <= '0;
       event_drops_q <= '0;
+      inject_drops_q <= '0;
     end else begin
       if (global_stat_evt.sa_lookup_drop) begin
         sa_drops_q <= sa_drops_q + 32'd1;
@@ -227,6 +229,9 @@ module tg_reg_file
       end
       if (global_stat_evt.event_drop) begin
         event_drops_q <= event_drops_q + 32'd1;
+      end
+      if (global_stat_evt.inject_drop) begin
+        inject_drops_q <= inject_drops_q + 32'd1;
       end
     end
   end
@@ -449,6 +454,7 @@ module tg_reg_file
       REG_SA_DROPS: reg_read_data = sa_drops_q;
       REG_LEARN_DROPS: reg_read_data = learn_drops_q;
       REG_EVENT_DROPS: reg_read_data = event_drops_q;
+      REG_INJECT_DROPS: reg_read_data = inject_drops_q;
       REG_TB_SEC_LO: reg_read_data = snap_sec_q[31:0];
       REG_TB_SEC_HI: reg_read_data = {16'd0, snap_sec_q[47:32]};
       REG_TB_NS: reg_read_data = snap_ns_q;

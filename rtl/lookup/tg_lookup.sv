@@ -196,6 +196,7 @@ module tg_lookup
   );
 
   // Events dropped in front of the CPU are counted by the CPU port
-  assign lookup_stat_evt.event_drop = 1'b0;
+  assign lookup_stat_evt.event_drop  = 1'b0;
+  assign lookup_stat_evt.inject_drop = 1'b0;
 
 endmodule

@@ -86,6 +86,7 @@ module tg_switch
   tg_global_evt_t global_stat_evt;
   logic lookup_init_done;
   logic cpu_event_drop;
+  logic cpu_inject_drop;
 
   // Buffer managers
   logic ibm_rx_valid[NUM_XPORTS];
@@ -173,6 +174,7 @@ module tg_switch
   always_comb begin
     global_stat_evt = lookup_stat_evt;
     global_stat_evt.event_drop = lookup_stat_evt.event_drop || cpu_event_drop;
+    global_stat_evt.inject_drop = cpu_inject_drop;
   end
 
   // Time base
@@ -344,7 +346,8 @@ module tg_switch
       .lookup_cpu_event(lookup_cpu_event),
       .cpu_lookup_event_ready(cpu_lookup_event_ready),
       .tx_stat_evt(tx_stat_evt[CPU_PORT]),
-      .event_drop(cpu_event_drop)
+      .event_drop(cpu_event_drop),
+      .inject_drop(cpu_inject_drop)
   );
 
 endmodule

@@ -52,6 +52,7 @@ module tb_cpu_port;
   logic cpu_lookup_event_ready;
   tg_tx_evt_t tx_stat_evt;
   logic event_drop;
+  logic inject_drop;
 
   tg_cpu_port dut (
       .clk(clk),
@@ -83,7 +84,8 @@ module tb_cpu_port;
       .lookup_cpu_event(lookup_cpu_event),
       .cpu_lookup_event_ready(cpu_lookup_event_ready),
       .tx_stat_evt(tx_stat_evt),
-      .event_drop(event_drop)
+      .event_drop(event_drop),
+      .inject_drop(inject_drop)
   );
 
   // Clock and watchdog
@@ -266,7 +268,19 @@ module tb_cpu_port;
     return KIND_GOOD;
   endfunction
 
+  // Inject drops: bad headers, frames cut short by tlast, and aborts
+  int unsigned inject_drops_seen;
+  int unsigned inject_drops_expected;
+
+  always @(posedge clk) begin
+    if (rst_n && inject_drop) inject_drops_seen++;
+  end
+
   task automatic inject_random(input int unsigned count);
+    int unsigned seen_before;
+    int unsigned expected_before;
+    seen_before = inject_drops_seen;
+    expected_before = inject_drops_expected;
     for (int frame = 0; frame < count; frame++) begin
       int kind;
       int unsigned len;
@@ -280,7 +294,21 @@ module tb_cpu_port;
         len = rnd_range(60, 300);
       end
       if (kind == KIND_SHORT && len < 100) len = 100;
+      if (kind == KIND_BAD_LEN || kind == KIND_HEADER_LAST || kind == KIND_SHORT || pages_for(
+              len
+          ) > PAGES) begin
+        inject_drops_expected++;
+      end
       inject_frame(kind, len, {1'(rnd()), rnd()}, rnd());
+    end
+    // The last drop pulse trails the frame's last beat by a cycle
+    repeat (4) next_cycle();
+    if (!traffic_abort) begin
+      check(inject_drops_seen - seen_before == inject_drops_expected - expected_before, $sformatf(
+            "inject drops %0d, model %0d",
+            inject_drops_seen - seen_before,
+            inject_drops_expected - expected_before
+            ));
     end
   endtask
 

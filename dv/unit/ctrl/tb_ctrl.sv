@@ -275,6 +275,7 @@ module tb_ctrl;
     add_reg(16'h0020, 32'h0, 32'h0, KIND_RO, "SA_DROPS");
     add_reg(16'h0024, 32'h0, 32'h0, KIND_RO, "LEARN_DROPS");
     add_reg(16'h0028, 32'h0, 32'h0, KIND_RO, "EVENT_DROPS");
+    add_reg(16'h002C, 32'h0, 32'h0, KIND_RO, "INJECT_DROPS");
     add_reg(16'h0100, 32'h0, 32'h0, KIND_WO, "TB_CTRL");
     add_reg(16'h0104, 32'h0, 32'hFFFF_FFFF, KIND_TB_STEP, "TB_SEC_LO");
     add_reg(16'h0108, 32'h0, 32'hFFFF, KIND_TB_STEP, "TB_SEC_HI");
@@ -336,6 +337,7 @@ module tb_ctrl;
   int unsigned model_sa_drops;
   int unsigned model_learn_drops;
   int unsigned model_event_drops;
+  int unsigned model_inject_drops;
   bit traffic_on;
   bit wide_traffic_on;
 
@@ -379,6 +381,7 @@ module tb_ctrl;
     if (global_stat_evt.sa_lookup_drop) model_sa_drops++;
     if (global_stat_evt.learn_drop) model_learn_drops++;
     if (global_stat_evt.event_drop) model_event_drops++;
+    if (global_stat_evt.inject_drop) model_inject_drops++;
   endtask
 
   // Event driver: sampled at each edge, so the model counts what the DUT sees
@@ -395,6 +398,8 @@ module tb_ctrl;
       model_sa_drops = 0;
       model_learn_drops = 0;
       model_event_drops = 0;
+      model_inject_drops = 0;
+      model_inject_drops = 0;
     end
     model_seen   <= model_delay1;
     model_delay1 <= model_count;
@@ -430,7 +435,7 @@ module tb_ctrl;
           tx_stat_evt[port].cut = rnd() % 2 == 0;
           tx_stat_evt[port].stomped = rnd() % 3 == 0;
         end
-        global_stat_evt = 3'(rnd());
+        global_stat_evt = 4'(rnd());
       end else if (wide_traffic_on) begin
         // Every counter of port 0 and the CPU port moves in every cycle
         rx_stat_evt[0] = '{
@@ -650,7 +655,7 @@ module tb_ctrl;
 
   task automatic test_unmapped();
     logic [REG_ADDR_W-1:0] holes[$];
-    holes.push_back(16'h002C);
+    holes.push_back(16'h0030);
     holes.push_back(16'h0006);
     holes.push_back(16'h00FC);
     holes.push_back(16'h0134);
@@ -978,6 +983,7 @@ module tb_ctrl;
     read_expect(REG_SA_DROPS, model_sa_drops, "SA_DROPS");
     read_expect(REG_LEARN_DROPS, model_learn_drops, "LEARN_DROPS");
     read_expect(REG_EVENT_DROPS, model_event_drops, "EVENT_DROPS");
+    read_expect(REG_INJECT_DROPS, model_inject_drops, "INJECT_DROPS");
     $display("ctrl: %0d live counter reads under traffic", reads_done);
   endtask
 
@@ -1092,6 +1098,7 @@ module tb_ctrl;
     model_sa_drops = 0;
     model_learn_drops = 0;
     model_event_drops = 0;
+    model_inject_drops = 0;
     tb_stat = '0;
     lookup_ctrl_rsp = '0;
     lookup_ctrl_busy = 1'b0;
