@@ -12,7 +12,11 @@ module tg_egress_chk
     input logic fifo_write,
     input logic beat_hdr,
     input logic launch_valid,
-    input logic egress_idle
+    input logic egress_idle,
+    input logic departure_valid,
+    input logic [FR_W-1:0] departure_fr,
+    input logic patch_departure_valid,
+    input logic [FR_W-1:0] patch_departure_fr
 );
 
   // Nothing is stored while the port is off
@@ -27,6 +31,14 @@ module tg_egress_chk
   a_launch_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (launch_valid && !port_off) |-> egress_idle);
 
+  // The transparent clock's departure time is the departure stamp's, three cycles early
+  a_patch_departure :
+  assert property (@(posedge clk) disable iff (!rst_n || port_off)
+                   patch_departure_valid |-> ##3 (departure_valid &&
+                                                  departure_fr == $past(
+      patch_departure_fr, 3
+  )));
+
 endmodule
 
 bind tg_egress tg_egress_chk u_egress_chk (
@@ -37,5 +49,9 @@ bind tg_egress tg_egress_chk u_egress_chk (
     .fifo_write(fifo_write),
     .beat_hdr(xbar_egress_beat.beat.hdr),
     .launch_valid(arb_egress_launch.valid),
-    .egress_idle(egress_idle)
+    .egress_idle(egress_idle),
+    .departure_valid(departure_valid),
+    .departure_fr(departure.fr),
+    .patch_departure_valid(u_editor.u_patch.departure_valid),
+    .patch_departure_fr(u_editor.u_patch.departure_fr)
 );

@@ -14,6 +14,12 @@ module tg_editor
     input logic editor_flush,
     input tg_trailer_e trailer_mode,
     input logic [7:0] device_id,
+    input logic ptp_enable,
+    input logic start_taken,
+    input logic start_lane8,
+    input tg_speed_e port_speed,
+    input logic [31:0] tx_comp,
+    input logic [FR_W-1:0] fr_now,
 
     input tg_egress_entry_t fifo_head,
     input logic fifo_head_valid,
@@ -90,11 +96,32 @@ module tg_editor
   logic emit_eop;
   logic [NBYTES_W-1:0] emit_nbytes;
   logic step;
-  // The editor reads the time-of-day stamp only
-  /* verilator lint_off UNUSEDSIGNAL */
   tg_hdr_t head_hdr;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [TRAILER_BYTES-1:0][7:0] head_trailer;
+  // Of the parse, the editor reads the PTP results and offsets
+  /* verilator lint_off UNUSEDSIGNAL */
+  tg_egress_parse_t parse;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // One-step correction
+  logic ptp_on_q;
+  logic [2:0] beat_count_q;
+  logic captured_q;
+  logic capture;
+  logic cancel_q;
+  logic short_after;
+  logic patch_live;
+  logic patch_frame;
+  logic patch_hold;
+  logic patch_ready;
+  logic emit_overlap;
+  logic [OFFSET_W-1:0] correction_last;
+  logic [LEN_W-1:0] correction_out;
+  logic [LEN_W-1:0] checksum_out;
+  logic [63:0] old_correction;
+  logic [15:0] old_checksum;
+  logic [63:0] new_correction;
+  logic [15:0] new_checksum;
 
   assign head_is_header = fifo_head_valid && fifo_head.beat.hdr;
   assign head_is_data = fifo_head_valid && !fifo_head.beat.hdr;
@@ -248,6 +275,14 @@ module tg_editor
       end
     endcase
 
+    // A word with correctionField or checksum bytes waits for their new values
+    patch_hold = emit && emit_overlap && !patch_ready;
+    if (patch_hold) begin
+      emit = 1'b0;
+      step = 1'b0;
+      fifo_pop = 1'b0;
+    end
+
     if (!step) begin
       state_next = state_q;
       residue_count_next = residue_count_q;
@@ -276,6 +311,18 @@ module tg_editor
         end
       end
     end
+    for (int index = 0; index < LANES; index++) begin
+      logic [LEN_W-1:0] correction_index;
+      logic [LEN_W-1:0] checksum_index;
+      correction_index = sent_q + LEN_W'(index) - correction_out;
+      checksum_index   = sent_q + LEN_W'(index) - checksum_out;
+      if (patch_frame && patch_live && correction_index < LEN_W'(8)) begin
+        payload.data[index*8+:8] = new_correction[63-correction_index[2:0]*8-:8];
+      end
+      if (patch_frame && patch_live && parse.ptp_over_udp && checksum_index < LEN_W'(2)) begin
+        payload.data[index*8+:8] = checksum_index[0] ? new_checksum[7:0] : new_checksum[15:8];
+      end
+    end
   end
 
   assign end_tail_taken = end_fill ? TAIL_W'(COUNT_W'(LANES) - end_count) : '0;
@@ -291,6 +338,10 @@ module tg_editor
       residue_count_q <= '0;
       first_beat_q <= 1'b0;
       sop_pending_q <= 1'b0;
+      beat_count_q <= '0;
+      ptp_on_q <= 1'b0;
+      captured_q <= 1'b0;
+      cancel_q <= 1'b0;
       untag_q <= 1'b0;
       untagged_q <= 1'b0;
       err_q <= 1'b0;
@@ -303,6 +354,10 @@ module tg_editor
       state_q <= EDIT_IDLE;
       residue_count_q <= '0;
       first_beat_q <= 1'b0;
+      beat_count_q <= '0;
+      ptp_on_q <= 1'b0;
+      captured_q <= 1'b0;
+      cancel_q <= 1'b0;
       sop_pending_q <= 1'b0;
       untagged_q <= 1'b0;
       err_q <= 1'b0;
@@ -310,44 +365,59 @@ module tg_editor
       tail_length_q <= '0;
       tail_offset_q <= '0;
       pad_length_q <= '0;
-    end else if (step) begin
-      state_q <= state_next;
-      residue_count_q <= residue_count_next;
-      if (emit) begin
-        sop_pending_q <= 1'b0;
-        sent_q <= sent_q + LEN_W'(LANES);
+    end else begin
+      if (capture) begin
+        captured_q <= 1'b1;
       end
+      if (short_after) begin
+        cancel_q <= 1'b1;
+      end
+      if (step) begin
+        state_q <= state_next;
+        residue_count_q <= residue_count_next;
+        if (emit) begin
+          sop_pending_q <= 1'b0;
+          sent_q <= sent_q + LEN_W'(LANES);
+        end
 
-      unique case (state_q)
-        EDIT_IDLE: begin
-          if (head_is_header) begin
-            // Egress settings are taken once per frame, here
-            first_beat_q <= 1'b1;
-            sop_pending_q <= 1'b1;
-            untag_q <= fifo_head.untag;
-            untagged_q <= 1'b0;
-            trailer_q <= trailer_mode;
-            sent_q <= '0;
+        unique case (state_q)
+          EDIT_IDLE: begin
+            if (head_is_header) begin
+              // Egress settings are taken once per frame, here
+              first_beat_q <= 1'b1;
+              sop_pending_q <= 1'b1;
+              untag_q <= fifo_head.untag;
+              beat_count_q <= '0;
+              ptp_on_q <= ptp_enable && (port_speed == SPEED_10G);
+              captured_q <= 1'b0;
+              cancel_q <= 1'b0;
+              untagged_q <= 1'b0;
+              trailer_q <= trailer_mode;
+              sent_q <= '0;
+            end
           end
-        end
-        EDIT_BODY: begin
-          first_beat_q <= 1'b0;
-          if (strip_tag) begin
-            untagged_q <= 1'b1;
+          EDIT_BODY: begin
+            first_beat_q <= 1'b0;
+            if (beat_count_q < 3'(PARSE_BEATS)) begin
+              beat_count_q <= beat_count_q + 1'b1;
+            end
+            if (strip_tag) begin
+              untagged_q <= 1'b1;
+            end
+            if (fifo_head.beat.eop) begin
+              err_q <= fifo_head.beat.err;
+              tail_length_q <= tail_length;
+              pad_length_q <= pad_length;
+              tail_offset_q <= end_tail_taken;
+            end
           end
-          if (fifo_head.beat.eop) begin
-            err_q <= fifo_head.beat.err;
-            tail_length_q <= tail_length;
-            pad_length_q <= pad_length;
-            tail_offset_q <= end_tail_taken;
+          EDIT_TAIL: begin
+            tail_offset_q <= tail_offset_q + TAIL_W'(chunk_count);
           end
-        end
-        EDIT_TAIL: begin
-          tail_offset_q <= tail_offset_q + TAIL_W'(chunk_count);
-        end
-        default: begin
-        end
-      endcase
+          default: begin
+          end
+        endcase
+      end
     end
   end
 
@@ -360,6 +430,92 @@ module tg_editor
       trailer_bytes_q <= head_trailer;
     end
   end
+
+  // Frame parse over the beats taken
+  tg_egress_parse u_parse (
+      .clk(clk),
+      .rst_n(rst_n),
+      .parse_flush(editor_flush),
+      .parse_start(step && state_q == EDIT_IDLE && head_is_header),
+      .parse_beat_valid(step && state_q == EDIT_BODY && head_is_data),
+      .parse_beat(fifo_head.beat),
+      .parse(parse)
+  );
+
+  // Correction applies to an event message whose correctionField ends by
+  // byte 63, at 10G only. At 25G the checksum word is loaded one to three
+  // cycles after /S/, before the sum can be ready, so those frames leave
+  // unchanged rather than run out of data. Over UDP the checksum must still be in the residue when the last
+  // correctionField byte arrives, which every IPv4 header length that fits
+  // allows; the check keeps an odd frame from waiting on itself.
+  assign correction_last = parse.correction_offset + OFFSET_W'(7);
+  assign patch_frame = ptp_on_q && parse.ptp_event && !correction_last[OFFSET_W-1] &&
+      (!parse.ptp_over_udp || correction_last[3:0] >= 4'd5);
+  assign correction_out = LEN_W'(parse.correction_offset) - (untagged_q ? LEN_W'(4) : '0);
+  assign checksum_out = LEN_W'(parse.checksum_offset) - (untagged_q ? LEN_W'(4) : '0);
+
+  // Old field values from the merged bytes once the last one has arrived
+  assign capture = patch_frame && !captured_q && state_q == EDIT_BODY && head_is_data &&
+      (beat_count_q == correction_last[6:4]) && (!fifo_head.beat.eop ||
+      (NBYTES_W'(correction_last[3:0]) + NBYTES_W'(FCS_BYTES) < fifo_head.beat.nbytes));
+
+  function automatic logic [7:0] merged_byte(input logic [5:0] position,
+                                             input logic [MERGE_BYTES-1:0][7:0] bytes);
+    return (position < 6'(MERGE_BYTES)) ? bytes[position] : 8'h00;
+  endfunction
+
+  // The FCS may start in the next beat, which then shows whether the field was
+  // whole. A frame that ends too soon is a runt and is left unchanged.
+  assign short_after = patch_frame && captured_q && state_q == EDIT_BODY && head_is_data &&
+      fifo_head.beat.eop && (beat_count_q == correction_last[6:4] + 3'd1) &&
+      (correction_last[3:0] >= 4'd12) &&
+      (fifo_head.beat.nbytes < NBYTES_W'(correction_last[3:0]) - NBYTES_W'(11));
+  assign patch_live = captured_q && !cancel_q && !short_after;
+
+  always_comb begin
+    for (int index = 0; index < 8; index++) begin
+      old_correction[63-index*8-:8] = merged_byte(
+        6'(residue_count_q) + 6'(parse.correction_offset) + 6'(index) - {beat_count_q[1:0], 4'd0},
+        merged
+      );
+    end
+    for (int index = 0; index < 2; index++) begin
+      old_checksum[15-index*8-:8] = merged_byte(
+        6'(residue_count_q) + 6'(parse.checksum_offset) + 6'(index) - {beat_count_q[1:0], 4'd0},
+        merged
+      );
+    end
+  end
+
+  always_comb begin
+    logic [LEN_W-1:0] word_end;
+    word_end = sent_q + LEN_W'(LANES);
+    // A frame that ends before its correctionField is complete is left alone,
+    // so its end word cannot wait for a sum that never starts
+    emit_overlap = patch_frame && (patch_live || capture) && (
+        (correction_out < word_end && correction_out + LEN_W'(8) > sent_q) ||
+        (parse.ptp_over_udp && checksum_out < word_end && checksum_out + LEN_W'(2) > sent_q));
+  end
+
+  tg_ptp_patch u_patch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .patch_flush(editor_flush),
+      .frame_start(step && state_q == EDIT_IDLE && head_is_header),
+      .frame_fr(head_hdr.fr_stamp),
+      .frame_end(step && state_q != EDIT_IDLE && state_next == EDIT_IDLE),
+      .start_taken(start_taken),
+      .start_lane8(start_lane8),
+      .port_speed(port_speed),
+      .tx_comp(tx_comp),
+      .fr_now(fr_now),
+      .capture_valid(capture),
+      .old_correction(old_correction),
+      .old_checksum(old_checksum),
+      .patch_ready(patch_ready),
+      .new_correction(new_correction),
+      .new_checksum(new_checksum)
+  );
 
   assign editor_idle = (state_q == EDIT_IDLE) && !fifo_head_valid;
   assign editor_in_body = (state_q == EDIT_BODY);

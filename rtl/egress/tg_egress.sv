@@ -58,6 +58,16 @@ module tg_egress
 
   logic framer_idle;
 
+  logic start_taken;
+  logic start_lane8;
+  // The departure stamp has no consumer in the egress yet. The transparent
+  // clock forms the same free-running sum three cycles sooner, and the checker
+  // compares the two.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic departure_valid;
+  tg_departure_t departure;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Discard while off and until the next header after
   assign port_off = ctl.soft_reset || !ctl.enable;
   assign fifo_write = xbar_egress_beat.valid && !port_off &&
@@ -106,6 +116,12 @@ module tg_egress
       .editor_flush(port_off),
       .trailer_mode(cfg.trailer),
       .device_id(global_cfg.device_id),
+      .ptp_enable(cfg.ptp_corr),
+      .start_taken(start_taken),
+      .start_lane8(start_lane8),
+      .port_speed(cfg.speed),
+      .tx_comp(cfg.tx_comp),
+      .fr_now(time_now.fr),
       .fifo_head(fifo_head),
       .fifo_head_valid(fifo_head_valid),
       .fifo_pop(fifo_pop),
@@ -132,10 +148,30 @@ module tg_egress
       .payload(payload),
       .payload_ready(payload_ready),
       .stored_ready(fifo_eop_held || fifo_prefilled || !editor_in_body),
+      .lane0_allowed(!cfg.ptp_corr || cfg.speed == SPEED_25G),
       .pcs_tx_strobe(pcs_tx_strobe),
       .pcs_tx_word(pcs_tx_word),
       .tx_stat_evt(tx_stat_evt),
       .framer_idle(framer_idle)
+  );
+
+  // Departure stamp of the /S/ the PCS takes
+  assign start_lane8 = pcs_tx_word.ctrl[LANES/2] &&
+      (pcs_tx_word.data[(LANES/2)*8+:8] == XGMII_START);
+  assign start_taken = pcs_tx_strobe &&
+      (start_lane8 || (pcs_tx_word.ctrl[0] && pcs_tx_word.data[7:0] == XGMII_START));
+
+  tg_departure_stamp u_stamp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stamp_flush(port_off),
+      .stamp_start(start_taken),
+      .stamp_lane8(start_lane8),
+      .stamp_speed(cfg.speed),
+      .tx_comp(cfg.tx_comp),
+      .time_now(time_now),
+      .departure_valid(departure_valid),
+      .departure(departure)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

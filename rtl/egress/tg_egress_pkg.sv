@@ -34,4 +34,42 @@ package tg_egress_pkg;
   localparam int unsigned GAP_W = 5;
   localparam int unsigned DIC_W = 3;
 
+  // Frame fields the editor finds in the first four data beats
+  localparam int unsigned PARSE_BEATS = 4;
+  localparam int unsigned OFFSET_W = 7;
+  localparam logic [15:0] ETHERTYPE_VLAN = 16'h8100;
+  localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
+  localparam logic [15:0] ETHERTYPE_PTP = 16'h88F7;
+  localparam logic [7:0] IP_PROTO_UDP = 8'd17;
+  localparam logic [15:0] UDP_PORT_PTP_EVENT = 16'd319;
+  localparam int unsigned PTP_CORRECTION_OFFSET = 8;
+  localparam int unsigned UDP_CHECKSUM_OFFSET = 6;
+
+  typedef struct packed {
+    logic vlan_tagged;
+    logic [15:0] ethertype;
+    logic ipv4;
+    logic [3:0] ihl;
+    logic [7:0] ip_proto;
+    logic udp;
+    logic [15:0] udp_dport;
+    logic ptp_event;
+    logic ptp_over_udp;
+    logic [3:0] ptp_message;
+    logic [OFFSET_W-1:0] correction_offset;
+    logic [OFFSET_W-1:0] checksum_offset;
+  } tg_egress_parse_t;
+
+  // Lane-8 start offsets: 8 byte times in 2^-16 ns, rounded
+  localparam logic [31:0] LANE8_TIME_10G = 32'd419430;
+  localparam logic [31:0] LANE8_TIME_25G = 32'd167772;
+
+  // Departure stamp of the frame whose /S/ the PCS took
+  typedef struct packed {
+    logic [SEC_W-1:0] sec;
+    logic [NS_W-1:0] ns;
+    logic [STAMP_FRAC_W-1:0] frac;
+    logic [FR_W-1:0] fr;
+  } tg_departure_t;
+
 endpackage

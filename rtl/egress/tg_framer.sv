@@ -29,6 +29,7 @@ module tg_framer
     output logic payload_ready,
 
     input logic stored_ready,
+    input logic lane0_allowed,
 
     input logic pcs_tx_strobe,
     output tg_xgmii_t pcs_tx_word,
@@ -180,9 +181,11 @@ module tg_framer
       desc_q.sof_cycle, desc_q.src_speed, cycle_now
   );
 
-  // Lane 0 needs the first eight payload bytes, so only stored frames use it
+  // Lane 0 needs the first eight payload bytes, so only stored frames use it.
+  // A port with PTP correction on starts in lane 8 only, which gives the
+  // editor eight more byte times after /S/ for the correctionField sum.
   assign start_lane0_request = desc_valid_q && !armed_q && !desc_q.cut && stored_ready &&
-      head_valid && head.beat.sop;
+      head_valid && head.beat.sop && lane0_allowed;
 
   // Lane 8 requests, with the next frame's first word at the head or behind it
   always_comb begin
