@@ -1,11 +1,10 @@
 // Transmit MAC framer of one port. Payload words from the editor run through
 // the CRC and wait in a short queue, or go straight to the output register
-// when the queue is empty in mid-frame; the output register takes a new word
-// whenever the PCS strobe has taken the last one. A frame starts in lane 0 or
-// lane 8 at a gap set by the deficit idle count, and cut frames start in lane
-// 8 at their launch cycle, before their data is here. While a frame is open
-// an empty output register holds an /E/ /T/ word, so a late word ends the
-// frame as bad instead of sending idles inside it.
+// when the queue is empty in mid-frame. A frame starts in lane 0 or lane 8 at
+// a gap set by the deficit idle count, and cut frames start in lane 8 at their
+// launch cycle, before their data is here. While a frame is open an empty
+// output register holds an /E/ /T/ word, so a late word ends the frame as bad
+// instead of sending idles inside it.
 module tg_framer
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -59,7 +58,7 @@ module tg_framer
     logic [31:0] fcs;
   } tg_framer_entry_t;
 
-  // Payload queue with the running CRC
+  // Payload queue and CRC
   tg_framer_entry_t queue_q[QUEUE_DEPTH];
   logic [QUEUE_W-1:0] queue_count_q;
   logic [31:0] crc_q;
@@ -100,7 +99,6 @@ module tg_framer
   tg_speed_e armed_speed_q;
   logic desc_valid_q;
   tg_frame_desc_t desc_q;
-  logic desc_late_q;
   logic skip_desc_q;
 
   // Output register
@@ -171,23 +169,19 @@ module tg_framer
 
   // Launch requests
   logic armed_due;
-  logic desc_due;
   logic start_lane0_request;
   logic start_request_now;
   logic start_request_after;
 
   assign armed_due = armed_q && launch_due(armed_sof_q, armed_speed_q, cycle_now);
-  assign desc_due = desc_valid_q && !armed_q && launch_due(
-      desc_q.sof_cycle, desc_q.src_speed, cycle_now
-  );
 
   // Lane 0 needs the first eight payload bytes, so only stored frames use it.
   // A port with PTP correction on starts in lane 8 only, which gives the
   // editor eight more byte times after /S/ for the correctionField sum.
-  assign start_lane0_request = desc_valid_q && !armed_q && !desc_q.cut && stored_ready &&
+  assign start_lane0_request = desc_valid_q && !armed_q && stored_ready &&
       head_valid && head.beat.sop && lane0_allowed;
 
-  // Lane 8 requests, with the next frame's first word at the head or behind it
+  // Lane 8 requests
   always_comb begin
     start_request_now   = 1'b0;
     start_request_after = 1'b0;
@@ -196,18 +190,16 @@ module tg_framer
         start_request_now   = 1'b1;
         start_request_after = 1'b1;
       end else if (desc_valid_q && !armed_q) begin
-        if (desc_q.cut) begin
-          start_request_now   = desc_due && (!desc_late_q || (head_valid && head.beat.sop));
-          start_request_after = desc_due && (!desc_late_q || second_sop);
-        end else begin
-          start_request_now   = stored_ready && head_valid && head.beat.sop;
-          start_request_after = stored_ready && second_sop;
-        end
+        // Only the bypass is sure to keep up with the line. A frame read from
+        // the buffer, cut-through or not, can be slowed by the bypass and the
+        // other streams of its ingress, so it waits for the prefill or its end.
+        start_request_now   = stored_ready && head_valid && head.beat.sop;
+        start_request_after = stored_ready && second_sop;
       end
     end
   end
 
-  // Gap before lane 0 of the word loaded now
+  // Gap before lane 0
   assign load_ok = !out_full_q || pcs_tx_strobe;
   assign idle_taken = pcs_tx_strobe && !out_full_q;
   assign abort_now = idle_taken && in_frame_q;
@@ -215,7 +207,7 @@ module tg_framer
       idle_taken ? GAP_SATURATE : gap_q;
   assign min_gap = (GAP_W + 2)'(MIN_GAP_BASE) + (GAP_W + 2)'(dic_q);
 
-  // Span of two words built from the hold bytes and the queue head
+  // Two-word span
   logic build_phase8;
   tg_lane_t [HALF-1:0] build_hold;
   tg_lane_t [SPAN-1:0] span;
@@ -413,7 +405,6 @@ module tg_framer
       armed_speed_q <= SPEED_10G;
       desc_valid_q <= 1'b0;
       desc_q <= '0;
-      desc_late_q <= 1'b0;
       skip_desc_q <= 1'b0;
       tx_stat_evt <= '0;
     end else if (framer_flush) begin
@@ -426,7 +417,6 @@ module tg_framer
       frame_length_q <= '0;
       armed_q <= 1'b0;
       desc_valid_q <= 1'b0;
-      desc_late_q <= 1'b0;
       skip_desc_q <= 1'b0;
       tx_stat_evt <= '0;
     end else begin
@@ -444,7 +434,6 @@ module tg_framer
         end else begin
           desc_valid_q <= 1'b1;
           desc_q <= desc;
-          desc_late_q <= desc.cut && launch_due(desc.sof_cycle, desc.src_speed, cycle_now);
         end
       end
 
@@ -487,7 +476,7 @@ module tg_framer
         tx_stat_evt.stomped <= data.err;
       end
 
-      // Words that spill past the end word
+      // Spill words
       if (tail_set) begin
         tail_valid_q <= 1'b1;
         tail_term_q  <= 4'(term_position - 6'(LANES));

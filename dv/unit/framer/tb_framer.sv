@@ -385,14 +385,16 @@ module tb_framer;
         queue_frame(frame_bytes, 1'b0, frame_desc, sof + launch_after - 1, sof + launch_after - 2,
                     1, first_strobe_from(sof + launch_after), 8);
       end else if (kind == 1) begin
-        // Cut-through from the buffer, header well ahead of the launch cycle
-        queue_frame(frame_bytes, 1'b0, frame_desc, sof + 4, sof + 5, 1, first_strobe_from(
-                    sof + launch_after), 8);
+        // Cut-through from the buffer without a launch notice: like a stored
+        // frame, it waits for the prefill or its end
+        stored_release = sof + 20;
+        queue_frame(frame_bytes, 1'b0, frame_desc, sof + 4, sof + 5, 1, first_strobe_from(sof + 21),
+                    0);
       end else if (kind == 2) begin
-        // Cut frame whose header comes after its launch cycle: lane 8 as soon
-        // as its first word is here
+        // The same with its header after what would have been its launch cycle
+        stored_release = sof + launch_after + 10;
         queue_frame(frame_bytes, 1'b0, frame_desc, sof + launch_after + 5, sof + launch_after + 5,
-                    1, first_strobe_from(sof + launch_after + 7), 8);
+                    1, first_strobe_from(sof + launch_after + 11), 0);
       end else begin
         // Stored frame, released by the prefill condition
         stored_release = sof + 20;
