@@ -15,7 +15,7 @@ module tg_lookup_copy_chk
     input logic write_pending_q,
     input logic write_apply,
     input logic engine_copy_post,
-    input logic [1:0] sa_pend_q,
+    input logic [1:0] sa_pending_q,
     input logic [SA_AGE_W-1:0] sa_age_q[2],
     input logic sa_serve
 );
@@ -35,7 +35,7 @@ module tg_lookup_copy_chk
 
     sa_wait_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sa_pend_q[port] |-> sa_age_q[port] < SA_AGE_W'(SA_WAIT_MAX));
+        sa_pending_q[port] |-> sa_age_q[port] < SA_AGE_W'(SA_WAIT_MAX));
   end
 
   // One RAM access a cycle
@@ -65,7 +65,7 @@ bind tg_lookup_copy tg_lookup_copy_chk #(
     .write_pending_q(write_pending_q),
     .write_apply(write_apply),
     .engine_copy_post(engine_copy_post),
-    .sa_pend_q(sa_pend_q),
+    .sa_pending_q(sa_pending_q),
     .sa_age_q(sa_age_q),
     .sa_serve(sa_serve)
 );

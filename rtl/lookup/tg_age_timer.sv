@@ -1,4 +1,4 @@
-// Aging clock: one sweep slot every 16 x period cycles, 4,096 slots a pass
+// Aging clock, one sweep slot every 16 x period cycles and 4,096 slots a pass
 module tg_age_timer
   import tg_lookup_pkg::*;
 (
@@ -13,22 +13,22 @@ module tg_age_timer
 
   logic [AGE_PRESCALE_W-1:0] prescale_q;
   logic [31:0] count_q;
-  logic [31:0] period_m1_q;
+  logic [31:0] count_limit_q;
   logic running;
 
   assign running = timer_enable && (timer_period != '0);
-  assign timer_tick = running && (&prescale_q) && (count_q >= period_m1_q);
+  assign timer_tick = running && (&prescale_q) && (count_q >= count_limit_q);
 
-  // The period minus one is registered, so the compare does not follow a
-  // 32-bit subtract in the same cycle
+  // We register the period minus one to keep the 32-bit subtract out of the
+  // compare path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prescale_q <= '0;
       count_q <= '0;
-      period_m1_q <= '0;
+      count_limit_q <= '0;
       timer_slot <= '0;
     end else begin
-      period_m1_q <= timer_period - 32'd1;
+      count_limit_q <= timer_period - 32'd1;
       if (!running) begin
         prescale_q <= '0;
         count_q <= '0;

@@ -10,16 +10,8 @@ module tg_engine_search
     input logic [MAC_W-1:0] search_key,
 
     output tg_gen_entry_t search_view[WAYS][BUCKET_ENTRIES],
-    output logic search_found,
-    output logic search_found_stash,
-    output logic search_found_way,
-    output logic [SLOT_W-1:0] search_found_slot,
-    output logic [STASH_W-1:0] search_found_stash_slot,
-    output tg_gen_entry_t search_found_entry,
-    output logic [WAYS-1:0] search_row_has_free,
-    output logic [WAYS-1:0][SLOT_W-1:0] search_row_free_slot,
-    output logic search_stash_has_free,
-    output logic [STASH_W-1:0] search_stash_free_slot
+    output tg_engine_match_t search_match,
+    output tg_engine_free_t search_free
 );
 
   logic [WAYS-1:0][BUCKET_ENTRIES-1:0] row_match;
@@ -46,44 +38,63 @@ module tg_engine_search
   end
 
   // First match: way 0, way 1, then the stash
+  logic found_stash;
+  logic found_way;
+  logic [SLOT_W-1:0] found_slot;
+  logic [STASH_W-1:0] found_stash_slot;
+
   always_comb begin
-    search_found = (|row_match) || (|stash_match);
-    search_found_stash = !(|row_match);
-    search_found_way = !(|row_match[0]);
-    search_found_slot = '0;
-    search_found_stash_slot = '0;
+    found_stash = !(|row_match);
+    found_way = !(|row_match[0]);
+    found_slot = '0;
+    found_stash_slot = '0;
     for (int slot = BUCKET_ENTRIES - 1; slot >= 0; slot--) begin
-      if (row_match[search_found_way][slot]) begin
-        search_found_slot = SLOT_W'(slot);
+      if (row_match[found_way][slot]) begin
+        found_slot = SLOT_W'(slot);
       end
     end
     for (int slot = STASH_ENTRIES - 1; slot >= 0; slot--) begin
       if (stash_match[slot]) begin
-        search_found_stash_slot = STASH_W'(slot);
+        found_stash_slot = STASH_W'(slot);
       end
     end
-    search_found_entry = search_found_stash ? search_stash[search_found_stash_slot] :
-        search_view[search_found_way][search_found_slot];
   end
 
   // First free slots
+  logic [WAYS-1:0][SLOT_W-1:0] row_free_slot;
+  logic [STASH_W-1:0] stash_free_slot;
+
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      search_row_has_free[way]  = |row_free[way];
-      search_row_free_slot[way] = '0;
+      row_free_slot[way] = '0;
       for (int slot = BUCKET_ENTRIES - 1; slot >= 0; slot--) begin
         if (row_free[way][slot]) begin
-          search_row_free_slot[way] = SLOT_W'(slot);
+          row_free_slot[way] = SLOT_W'(slot);
         end
       end
     end
-    search_stash_has_free  = |stash_free;
-    search_stash_free_slot = '0;
+    stash_free_slot = '0;
     for (int slot = STASH_ENTRIES - 1; slot >= 0; slot--) begin
       if (stash_free[slot]) begin
-        search_stash_free_slot = STASH_W'(slot);
+        stash_free_slot = STASH_W'(slot);
       end
     end
+  end
+
+  always_comb begin
+    search_match.found = (|row_match) || (|stash_match);
+    search_match.found_stash = found_stash;
+    search_match.found_way = found_way;
+    search_match.found_slot = found_slot;
+    search_match.found_stash_slot = found_stash_slot;
+    search_match.found_entry = found_stash ? search_stash[found_stash_slot] :
+        search_view[found_way][found_slot];
+    for (int way = 0; way < WAYS; way++) begin
+      search_free.row_has_free[way] = |row_free[way];
+    end
+    search_free.row_free_slot   = row_free_slot;
+    search_free.stash_has_free  = |stash_free;
+    search_free.stash_free_slot = stash_free_slot;
   end
 
 endmodule

@@ -1,5 +1,5 @@
-// Parser and lookup: one parser and decision per port, one table copy per
-// port pair, the update engine with the master copy, and the learn queue.
+// Parser and lookup, with a parser and decision per port, a table copy per
+// port pair, the learn queue and the update engine with the master copy
 module tg_lookup
   import tg_pkg::*;
   import tg_lookup_pkg::*;
@@ -19,8 +19,8 @@ module tg_lookup
     input logic rx_beat_valid[NUM_PORTS],
     input tg_beat_t rx_beat[NUM_PORTS],
 
-    // Forwarding results: at 10G an early one (final_dec 0) may come
-    // first; every frame gets exactly one final result
+    // At 10G an early result (final_dec clear) may come first, and every
+    // frame gets one final result
     output tg_fwd_t lookup_ibm_fwd[NUM_PORTS],
 
     // Table commands from the register block

@@ -90,7 +90,7 @@ module tg_lookup_copy
   end
 
   // SA lookups wait for a free cycle, or are dropped
-  logic [1:0] sa_pend_q;
+  logic [1:0] sa_pending_q;
   tg_lkp_req_t sa_req_q[2];
   logic [SA_AGE_W-1:0] sa_age_q[2];
   logic sa_serve;
@@ -98,38 +98,38 @@ module tg_lookup_copy
   logic [1:0] sa_expire;
 
   always_comb begin
-    sa_serve = !init_active && !da_serve && !write_apply && (|sa_pend_q);
-    if (sa_pend_q[0] && sa_pend_q[1]) begin
+    sa_serve = !init_active && !da_serve && !write_apply && (|sa_pending_q);
+    if (sa_pending_q[0] && sa_pending_q[1]) begin
       sa_serve_port = sa_age_q[1] > sa_age_q[0];
     end else begin
-      sa_serve_port = !sa_pend_q[0];
+      sa_serve_port = !sa_pending_q[0];
     end
     for (int port = 0; port < 2; port++) begin
-      sa_expire[port] = sa_pend_q[port] && !(sa_serve && (sa_serve_port == 1'(port))) &&
+      sa_expire[port] = sa_pending_q[port] && !(sa_serve && (sa_serve_port == 1'(port))) &&
           (sa_age_q[port] == SA_AGE_W'(SA_WAIT_MAX - 1));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sa_pend_q <= '0;
-      sa_req_q[0] <= '0;
-      sa_req_q[1] <= '0;
-      sa_age_q[0] <= '0;
-      sa_age_q[1] <= '0;
+      sa_pending_q <= '0;
+      sa_req_q[0]  <= '0;
+      sa_req_q[1]  <= '0;
+      sa_age_q[0]  <= '0;
+      sa_age_q[1]  <= '0;
       copy_sa_drop <= '0;
     end else begin
       for (int port = 0; port < 2; port++) begin
         copy_sa_drop[port] <= sa_expire[port] ||
-            (port_copy_sa_req[port].valid && sa_pend_q[port] &&
+            (port_copy_sa_req[port].valid && sa_pending_q[port] &&
              !(sa_serve && (sa_serve_port == 1'(port))));
         if (port_copy_sa_req[port].valid) begin
-          sa_pend_q[port] <= 1'b1;
-          sa_req_q[port]  <= port_copy_sa_req[port];
-          sa_age_q[port]  <= '0;
+          sa_pending_q[port] <= 1'b1;
+          sa_req_q[port] <= port_copy_sa_req[port];
+          sa_age_q[port] <= '0;
         end else if ((sa_serve && (sa_serve_port == 1'(port))) || sa_expire[port]) begin
-          sa_pend_q[port] <= 1'b0;
-        end else if (sa_pend_q[port]) begin
+          sa_pending_q[port] <= 1'b0;
+        end else if (sa_pending_q[port]) begin
           sa_age_q[port] <= sa_age_q[port] + SA_AGE_W'(1);
         end
       end

@@ -37,7 +37,7 @@ package tg_lookup_pkg;
   localparam int unsigned AGE_SLOTS = AGE_ROWS + STASH_ENTRIES;
   localparam int unsigned AGE_PRESCALE_W = 4;
 
-  // Row address: bucket of either table or VID of the VLAN table
+  // Row address, a bucket of either table or a VID
   localparam int unsigned TBL_ADDR_W = VID_W;
 
   typedef struct packed {
@@ -91,6 +91,51 @@ package tg_lookup_pkg;
     logic [TBL_ADDR_W-1:0] addr;
     logic [ROW_W-1:0] data;
   } tg_tbl_write_t;
+
+  // Key under work in the update engine
+  typedef struct packed {
+    logic [VID_W-1:0] vid;
+    logic [MAC_W-1:0] key;
+  } tg_engine_key_t;
+
+  // Master copy reads of one engine step
+  typedef struct packed {
+    logic [WAYS-1:0] read;
+    logic mc;
+    logic [WAYS-1:0][UC_BUCKET_W-1:0] bucket;
+    logic vlan_read;
+    logic [VID_W-1:0] vlan_addr;
+  } tg_master_read_t;
+
+  // Row write handed to the broadcast
+  typedef struct packed {
+    logic valid;
+    tg_tbl_write_t write;
+  } tg_row_write_req_t;
+
+  // Key search over the rows just read and the stash
+  typedef struct packed {
+    logic found;
+    logic found_stash;
+    logic found_way;
+    logic [SLOT_W-1:0] found_slot;
+    logic [STASH_W-1:0] found_stash_slot;
+    tg_gen_entry_t found_entry;
+  } tg_engine_match_t;
+
+  typedef struct packed {
+    logic [WAYS-1:0] row_has_free;
+    logic [WAYS-1:0][SLOT_W-1:0] row_free_slot;
+    logic stash_has_free;
+    logic [STASH_W-1:0] stash_free_slot;
+  } tg_engine_free_t;
+
+  // End of a cuckoo walk
+  typedef struct packed {
+    logic done;
+    logic full;
+    logic [TBL_INDEX_W-1:0] index;
+  } tg_walk_result_t;
 
   // Lookup request from a port to its copy
   typedef struct packed {
@@ -202,6 +247,42 @@ package tg_lookup_pkg;
   // Neutral entry as raw write data for a stash slot
   function automatic logic [ROW_W-1:0] stash_data(logic mc, tg_gen_entry_t gen);
     return mc ? ROW_W'(gen_to_mc(gen)) : ROW_W'(gen_to_uc(gen));
+  endfunction
+
+  // Software index of a bucket slot or stash slot
+  function automatic logic [TBL_INDEX_W-1:0] slot_index(
+      logic mc, logic way, logic [UC_BUCKET_W-1:0] bucket, logic [SLOT_W-1:0] slot);
+    logic [TBL_INDEX_W-1:0] base;
+    base = way ? (mc ? TBL_INDEX_W'(MC_WAY_ENTRIES) : TBL_INDEX_W'(UC_WAY_ENTRIES)) : '0;
+    return base + TBL_INDEX_W'({bucket, slot});
+  endfunction
+
+  function automatic logic [TBL_INDEX_W-1:0] stash_index(logic mc, logic [STASH_W-1:0] slot);
+    return (mc ? TBL_INDEX_W'(MC_STASH_BASE) : TBL_INDEX_W'(UC_STASH_BASE)) + TBL_INDEX_W'(slot);
+  endfunction
+
+  // Row write of one entry to a bucket slot or the stash
+  function automatic tg_tbl_write_t slot_write(logic mc, logic way, logic [UC_BUCKET_W-1:0] bucket,
+                                               logic [ROW_W-1:0] row, logic [SLOT_W-1:0] slot,
+                                               tg_gen_entry_t entry);
+    tg_tbl_write_t write;
+    write.table_sel = mc ? TBL_MC : TBL_UC;
+    write.stash = 1'b0;
+    write.way = way;
+    write.addr = TBL_ADDR_W'(bucket);
+    write.data = row_replace(mc, row, slot, entry);
+    return write;
+  endfunction
+
+  function automatic tg_tbl_write_t stash_write(logic mc, logic [STASH_W-1:0] slot,
+                                                tg_gen_entry_t entry);
+    tg_tbl_write_t write;
+    write.table_sel = mc ? TBL_MC : TBL_UC;
+    write.stash = 1'b1;
+    write.way = 1'b0;
+    write.addr = TBL_ADDR_W'(slot);
+    write.data = stash_data(mc, entry);
+    return write;
   endfunction
 
 endpackage

@@ -10,12 +10,17 @@ rtl/lookup/tg_engine_search.sv
 rtl/lookup/tg_age_timer.sv
 rtl/lookup/tg_event_queue.sv
 rtl/lookup/tg_master_store.sv
+rtl/lookup/tg_engine_front.sv
+rtl/lookup/tg_engine_walk.sv
+rtl/lookup/tg_engine_sweep.sv
+rtl/lookup/tg_engine_broadcast.sv
 rtl/lookup/tg_update_engine.sv
 rtl/lookup/tg_learn_queue.sv
 rtl/lookup/tg_pulse_merge.sv
 rtl/lookup/tg_lookup.sv
 rtl/chk/tg_lookup_chk.sv
 rtl/chk/tg_lookup_copy_chk.sv
+rtl/chk/tg_lookup_engine_chk.sv
 dv/common/tg_zlib_dpi_pkg.sv
 dv/common/tg_zlib_dpi.c
 dv/unit/lookup/tb_lookup.sv

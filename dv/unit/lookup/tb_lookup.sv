@@ -917,7 +917,7 @@ module tb_lookup;
       begin
         while (!done) begin
           @(posedge clk);
-          if (u_dut.u_engine.state_q == 5'd6) walk_writes++;
+          if (u_dut.u_engine.u_walk.state_q == 3'd3) walk_writes++;
         end
       end
     join
