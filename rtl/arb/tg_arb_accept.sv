@@ -1,8 +1,8 @@
-// Arbiter accept stage. Each ingress takes at most one new stream a
-// cycle: one unicast grant picked round-robin, or every multicast grant
-// of one egress speed, alternating between the two classes and, for
-// multicast, between the two speeds. The fast path wins any egress or
-// ingress it takes in the same cycle, and then nothing here moves.
+// Accept stage of the arbiter. Each ingress takes at most one new stream a
+// cycle, either one unicast grant picked round-robin or every multicast grant
+// of one egress speed. We alternate between the two classes, and for
+// multicast between the two speeds. Where the fast path takes an egress or
+// ingress in the same cycle it wins, and nothing moves here.
 module tg_arb_accept
   import tg_pkg::*;
 (
@@ -36,7 +36,7 @@ module tg_arb_accept
 
   assign egress_usable = egress_enable_map & ~egress_busy;
 
-  // Grants as seen by each ingress
+  // Grants per ingress
   always_comb begin
     for (int i = 0; i < NUM_XPORTS; i++) begin
       for (int e = 0; e < NUM_XPORTS; e++) begin
@@ -85,7 +85,7 @@ module tg_arb_accept
       mc_set = take_fast ? mc_fast : mc_slow;
       chosen_map = take_mc ? mc_set : uc_pick[i];
 
-      // Fast path wins the same egress or ingress
+      // Fast path wins conflicts
       accept_map[i] = chosen_map & ~fast_taken;
       accept_valid[i] = (|accept_map[i]) && ingress_stream_free[i] && !fast_grant[i];
       accept_mc[i] = take_mc;

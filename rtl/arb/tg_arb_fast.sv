@@ -1,6 +1,6 @@
-// Arbiter fast path: grants idle egresses to a lone requester in the
-// cycle its lookup result appears. All copies of one frame share the
-// ingress's lowest free stream.
+// Arbiter fast path. We grant idle egresses to a lone requester in the cycle
+// its lookup result appears, and all copies of one frame share the ingress's
+// lowest free stream.
 module tg_arb_fast
   import tg_pkg::*;
 (
@@ -35,7 +35,7 @@ module tg_arb_fast
     end
   end
 
-  // Exactly one requester, as a log-depth tree of (any, several) pairs
+  // Lone requester detect tree
   always_comb begin
     logic [NUM_XPORTS-1:0] any_level;
     logic [NUM_XPORTS-1:0] several_level;
@@ -65,7 +65,7 @@ module tg_arb_fast
     end
   end
 
-  // Launch notice per egress; the requester is unique where it is used
+  // Launch notice per egress, whose requester is unique wherever it is used
   always_comb begin
     for (int e = 0; e < NUM_XPORTS; e++) begin
       fast_launch[e] = '0;

@@ -1,5 +1,5 @@
-// Arbiter request and grant stages. Requests are registered with the
-// ingress's stream, budget and CPU room limits applied; then every free
+// Request and grant stages of the arbiter. Requests are registered with the
+// ingress's stream, budget and CPU room limits applied, and then every free
 // egress grants one requesting ingress round-robin. An egress pointer
 // moves past its ingress only when the grant is accepted.
 module tg_arb_grant
@@ -106,7 +106,7 @@ module tg_arb_grant
       end
     end
 
-    // Pointer moves one past the accepted ingress
+    // Pointer past accepted ingress
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         grant_pointer_q[e] <= '0;

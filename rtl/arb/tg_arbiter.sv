@@ -37,7 +37,7 @@ module tg_arbiter
     output tg_launch_t arb_egress_launch[NUM_XPORTS]
 );
 
-  // Read budget in units of 2.5 Gb/s: 37.5 Gb/s, 10G and 25G streams
+  // Rates in units of 2.5 Gb/s
   localparam int unsigned RATE_W = 4;
   localparam logic [RATE_W-1:0] READ_BUDGET = 4'd15;
   localparam logic [RATE_W-1:0] RATE_10G = 4'd4;
@@ -98,7 +98,7 @@ module tg_arbiter
     end
   end
 
-  // Egresses freed by a release this cycle
+  // Egresses released this cycle
   always_comb begin
     for (int e = 0; e < NUM_XPORTS; e++) begin
       egress_release[e] = 1'b0;
@@ -170,7 +170,7 @@ module tg_arbiter
       .accept_map(accept_map)
   );
 
-  // Commit per ingress: the fast path first
+  // Commit per ingress, fast path first
   always_comb begin
     for (int i = 0; i < NUM_XPORTS; i++) begin
       commit_valid[i] = fast_grant[i] || accept_valid[i];

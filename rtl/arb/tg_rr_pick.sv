@@ -1,4 +1,4 @@
-// Round-robin pick: the first request at or above the pointer, wrapping
+// Round-robin pick of the first request at or above the pointer, wrapping
 module tg_rr_pick #(
     parameter  int unsigned WIDTH   = 33,
     localparam int unsigned INDEX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
@@ -14,7 +14,7 @@ module tg_rr_pick #(
   logic seen;
 
   always_comb begin
-    // Requests at or above the pointer come first
+    // Requests at or above pointer
     for (int k = 0; k < WIDTH; k++) begin
       request_upper[k] = request[k] && (INDEX_W'(k) >= pointer);
     end

@@ -1,7 +1,7 @@
 // Arbiter assertions, bound into every tg_arbiter
 
 // The assertions sample rst_n in disable iff, which Verilator reports as a
-// synchronous use of the asynchronous reset; no logic is built from it.
+// synchronous use of the asynchronous reset. No logic is built from it.
 // verilator lint_off SYNCASYNCNET
 module tg_arbiter_chk
   import tg_pkg::*;
@@ -41,7 +41,7 @@ module tg_arbiter_chk
   localparam logic [RATE_W-1:0] RATE_10G = 7'd4;
   localparam logic [RATE_W-1:0] RATE_25G = 7'd10;
 
-  // Shadow of streams and their rates, built from grants and releases
+  // Stream and rate shadow
   logic [STREAMS-1:0] shadow_busy_q[NUM_XPORTS];
   logic [RATE_W-1:0] shadow_rate_q[NUM_XPORTS][STREAMS];
   logic [AGE_W-1:0] stream_age_q[NUM_XPORTS][STREAMS];
@@ -53,13 +53,13 @@ module tg_arbiter_chk
   logic [NUM_XPORTS-1:0] cpu_fit;
   logic [NUM_XPORTS-1:0] cpu_fit_q[2];
 
-  // Round and service counts per ingress and egress
+  // Round and service counts
   logic [NUM_XPORTS-1:0] req_wait_q[NUM_XPORTS];
   logic [ROUND_W-1:0] rounds_q[NUM_XPORTS][NUM_XPORTS];
   logic [SERVICE_W-1:0] services_q[NUM_XPORTS][NUM_XPORTS];
   logic [NUM_XPORTS-1:0] egress_round;
 
-  // Per-egress violations, one bit per ingress
+  // Violations per egress
   logic [NUM_XPORTS-1:0] round_over[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] service_over[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] conn_orphan[NUM_XPORTS];
@@ -139,7 +139,7 @@ module tg_arbiter_chk
     end
   end
 
-  // A round of egress e: its grant stands and the granted ingress accepts
+  // In a round of egress e its grant stands and the granted ingress accepts
   // something. The count of a waiting ingress restarts when it drops its
   // request or is granted e.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,7 +204,7 @@ module tg_arbiter_chk
         ((arb_ibm_grant[i].port_map & fast_map_q) == '0 ||
          (arb_ibm_grant[i].port_map & ~fast_map_q) == '0));
 
-    // The CPU head fitted the room in the request register at the accept stage
+    // CPU head fits its room
     a_cpu_room :
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast &&
@@ -228,14 +228,14 @@ module tg_arbiter_chk
     a_connection_has_stream :
     assert property (@(posedge clk) disable iff (!rst_n) conn_orphan[e] == '0);
 
-    // A granted egress was idle and enabled
+    // Granted egress idle and enabled
     a_fast_egress_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
         fast_taken[e] |-> egress_idle_map[e] && egress_enable_map[e] && !egress_busy_q[e]);
     a_egress_enabled :
     assert property (@(posedge clk) disable iff (!rst_n) egress_commit[e] |-> egress_enable_map[e]);
 
-    // Round bound: see the arbiter's own description
+    // Round bound, derived in tg_arbiter
     a_round_bound :
     assert property (@(posedge clk) disable iff (!rst_n) round_over[e] == '0);
     a_service_bound :

@@ -1,4 +1,4 @@
-// Event queue rules: bounded occupancy, and a drop only when full or in reset
+// Event queue occupancy and drop checks
 module tg_cpu_event_chk
   import tg_pkg::*;
 #(

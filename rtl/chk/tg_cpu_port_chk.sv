@@ -21,7 +21,7 @@ module tg_cpu_port_chk
     input logic cpu_lookup_event_ready
 );
 
-  // Nothing is taken in reset, before init or in soft reset
+  // No transfer while held
   always_comb begin
     if (!rst_n) begin
       assert (!s_axis_tready && !cpu_lookup_event_ready)
@@ -33,7 +33,7 @@ module tg_cpu_port_chk
       !ibm_cpu_init_done || ctl.soft_reset |-> !s_axis_tready)
   else $error("inject stream ready before init or in soft reset");
 
-  // The stream to the CPU holds a beat until it is taken
+  // CPU stream holds until taken
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
@@ -44,7 +44,7 @@ module tg_cpu_port_chk
   ))
   else $error("CPU stream beat changed before it was taken");
 
-  // tkeep is contiguous from lane 0 and full except on a last beat
+  // Contiguous tkeep, full unless last
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid |-> m_axis_tkeep != '0 && ((m_axis_tkeep & (m_axis_tkeep + 1'b1)) == '0))
   else $error("CPU stream tkeep not contiguous");
@@ -53,7 +53,7 @@ module tg_cpu_port_chk
       m_axis_tvalid && !m_axis_tlast |-> m_axis_tkeep == '1)
   else $error("CPU stream beat short before tlast");
 
-  // Frames to the buffer manager: header, sop, then data to eop
+  // Frame order to buffer manager
   logic in_frame_q;
   logic expect_sop_q;
 
@@ -88,7 +88,7 @@ module tg_cpu_port_chk
       cpu_ibm_beat.nbytes <= 16 && (cpu_ibm_beat.eop || cpu_ibm_beat.nbytes == 16))
   else $error("inject beat byte count");
 
-  // An offered event is always taken, queued or dropped
+  // Every offered event taken
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_cpu_event.valid |-> cpu_lookup_event_ready)
   else $error("event not taken");

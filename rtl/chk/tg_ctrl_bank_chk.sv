@@ -1,5 +1,4 @@
-// Counter RAM pipeline rules: no two slots in flight share an address and a
-// software read gets a slot within two cycles
+// Counter RAM pipeline checks
 module tg_ctrl_bank_chk
   import tg_pkg::*;
 #(
@@ -17,6 +16,7 @@ module tg_ctrl_bank_chk
     input logic take_forced
 );
 
+  // No shared address in flight
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_s0_valid && slot_s1_valid |-> slot_s0_addr != slot_s1_addr)
   else $error("counter slot read while the same word is one stage ahead");
@@ -25,7 +25,7 @@ module tg_ctrl_bank_chk
       slot_s0_valid && slot_s2_valid |-> slot_s0_addr != slot_s2_addr)
   else $error("counter slot read while the same word is being written");
 
-  // A software read waits at most two cycles for a slot
+  // Read slot within two cycles
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       forced_pending_q
   ) |-> ##[0:2] take_forced)

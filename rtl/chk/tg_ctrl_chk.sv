@@ -23,7 +23,7 @@ module tg_ctrl_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Nothing is taken while in reset
+  // No transfer in reset
   always_comb begin
     if (!rst_n) begin
       assert (!s_axil_awready && !s_axil_wready && !s_axil_arready)
@@ -46,7 +46,7 @@ module tg_ctrl_chk
   ))
   else $error("read response changed before it was taken");
 
-  // One response for each request: no response without an open request
+  // One response per request
   logic read_open_q;
   logic aw_seen_q;
   logic w_seen_q;

@@ -1,4 +1,4 @@
-// Accumulator rule: no accumulator ever wraps before it is flushed
+// No accumulator wraps before its flush
 module tg_ctrl_counter_chk
   import tg_pkg::*;
 (

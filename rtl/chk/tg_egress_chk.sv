@@ -1,4 +1,4 @@
-// Assertions on the egress port: discard rules and launch notices
+// Egress port discard and launch checks
 module tg_egress_chk
   import tg_pkg::*;
 (
@@ -19,15 +19,15 @@ module tg_egress_chk
     input logic [FR_W-1:0] patch_departure_fr
 );
 
-  // Nothing is stored while the port is off
+  // No store while off
   a_discard_while_off :
   assert property (@(posedge clk) disable iff (!rst_n) port_off |-> !fifo_write);
 
-  // After a reset or disable the first stored beat is a header
+  // Header first after reset
   a_header_first :
   assert property (@(posedge clk) disable iff (!rst_n) (fifo_write && wait_header_q) |-> beat_hdr);
 
-  // A launch notice only reaches an idle port
+  // Launch only to idle port
   a_launch_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (launch_valid && !port_off) |-> egress_idle);
 

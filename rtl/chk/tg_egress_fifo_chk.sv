@@ -1,4 +1,4 @@
-// Assertions on the egress FIFO: no overflow, no underflow, ordered refill
+// Egress FIFO overflow, underflow and refill order checks
 module tg_egress_fifo_chk
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -44,12 +44,12 @@ module tg_egress_fifo_chk
   a_occupancy_bound :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy_q <= OCC_W'(EGRESS_FIFO_WORDS));
 
-  // A beat bypasses the RAM only when nothing older is in the RAM or on its way out
+  // RAM bypass keeps order
   a_direct_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || fifo_flush)
                    direct_write |-> (ram_count_q == '0 && !ram_read_pending_q));
 
-  // A kept beat goes to one place, a taken one to none
+  // Each kept beat stored once
   a_write_one_place :
   assert property (@(posedge clk) disable iff (!rst_n || fifo_flush)
                    (ram_write || direct_write) |-> (kept_write && (ram_write != direct_write)));
@@ -61,7 +61,7 @@ module tg_egress_fifo_chk
   assert property (@(posedge clk) disable iff (!rst_n || fifo_flush)
                    kept_write |-> (ram_write || direct_write));
 
-  // Room is withdrawn well before the RAM fills
+  // Room withdrawn before full
   a_room_margin :
   assert property (@(posedge clk) disable iff (!rst_n || fifo_flush)
                    fifo_room |-> (occupancy_q + OCC_W'(EGRESS_ROOM_WORDS) <=

@@ -19,7 +19,7 @@ module tg_egress_ptp_chk (
 
   localparam int unsigned DEPARTURE_DEPTH = 4;
 
-  // correctionField and checksum bytes leave only with their new values
+  // Patched bytes leave updated
   a_patched_before_leaving :
   assert property (@(posedge clk) disable iff (!rst_n || editor_flush)
                    (payload_valid && emit_overlap) |-> patch_ready);
@@ -33,7 +33,7 @@ module tg_egress_ptp_chk (
   assert property (@(posedge clk) disable iff (!rst_n || editor_flush)
                    (departure_push && !departure_pop) |-> departure_count_q < 3'(DEPARTURE_DEPTH));
 
-  // A stamp is either owed or queued, never both
+  // Stamp owed or queued
   a_owed_or_queued :
   assert property (@(posedge clk) disable iff (!rst_n) !(owed_q != '0 && departure_count_q != '0));
 

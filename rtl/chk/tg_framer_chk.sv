@@ -1,4 +1,4 @@
-// Assertions on the framer: output protocol, queue bounds and no underrun
+// Framer output protocol, queue bound and underrun checks
 module tg_framer_chk
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -29,19 +29,19 @@ module tg_framer_chk
     end
   end
 
-  // Start character only in lanes 0 and 8
+  // Start in lane 0 or 8
   a_start_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pcs_tx_strobe |-> ((start_lanes & ~16'h0101) == '0));
 
-  // A loaded word stays until a strobe takes it
+  // Loaded word held until strobe
   a_hold_word :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (out_full_q && !pcs_tx_strobe && !framer_flush) |=> $stable(
       pcs_tx_word
   ));
 
-  // A strobe never finds an open frame without its next word
+  // No underrun in open frame
   a_no_underrun :
   assert property (@(posedge clk) disable iff (!rst_n) !abort_now);
 
@@ -52,7 +52,7 @@ module tg_framer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    (payload_valid && payload_ready) |-> (queue_count_q < QUEUE_W'(QUEUE_DEPTH)));
 
-  // A launch notice finds the framer without another launch or frame
+  // Launch finds framer idle
   a_launch_alone :
   assert property (@(posedge clk) disable iff (!rst_n || framer_flush)
                    launch_valid |-> (!armed_q && !in_frame_q));

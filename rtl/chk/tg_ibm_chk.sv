@@ -1,7 +1,7 @@
-// Bound checks of the ingress buffer manager: page ownership, reads behind
-// the writer, and copy order per egress and class. Each property is one
-// boolean expression so that the open formal flow can read it as well.
-// The reset only disables the properties here, it is never flopped
+// Ingress buffer manager checks
+//
+// Each property is one boolean expression so that the formal flow can read it
+// as well. The reset only disables the properties and is never flopped.
 // verilator lint_off SYNCASYNCNET
 module tg_ibm_chk
   import tg_pkg::*;
@@ -90,13 +90,13 @@ module tg_ibm_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !(init_done) || ((fl_count + owned_count) == PAGE_CNT_W'(PAGES)));
 
-  // Reads stay behind the writer, on owned pages
+  // Reads behind writer, owned pages
   a_read_written :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid) || (rd_word < rd_frame_words));
   a_read_owned :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid) || (owned_q[rd_page]));
 
-  // Every frame has its final result before the next header
+  // Final result before next header
   logic final_pending_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,9 +111,9 @@ module tg_ibm_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !(rx_beat_valid && rx_beat_hdr) || (!final_pending_q));
 
-  // Order per egress and class: frames are numbered at their header, and
-  // every copy that starts must be younger than the last one started for
-  // that egress and class
+  // Order per egress and class
+  // Frames are numbered at their header, and every copy that starts must be
+  // younger than the last one started for that egress and class.
   logic [SEQ_W-1:0] header_seq_q;
   logic [SEQ_W-1:0] frame_seq_q[PAGES];
   logic [PAGES-1:0] frame_class_q;
@@ -143,7 +143,7 @@ module tg_ibm_chk
     end
   end
 
-  // Slot of an egress and class in the last-sequence table
+  // Last-sequence table slot
   function automatic int unsigned order_slot(input int unsigned port, input logic klass);
     return klass ? NUM_XPORTS + port : port;
   endfunction
@@ -218,7 +218,6 @@ module tg_ibm_chk
 
 endmodule
 
-// Checker attachment for every buffer manager instance
 bind tg_ibm tg_ibm_chk u_ibm_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -51,7 +51,7 @@ module tg_rx_mac_chk
     end
   end
 
-  // Frame structure: header, then data beats up to eop
+  // Header, then data beats up to eop
   a_header_outside_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rx_beat_valid && rx_beat.hdr) |-> !in_frame_q);
@@ -74,7 +74,7 @@ module tg_rx_mac_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (rx_beat_valid && rx_beat.eop) |-> rx_beat.nbytes <= 5'd16);
 
-  // Nothing leaves a blocked port once its last frame has drained
+  // Blocked port quiet after drain
   a_silent_when_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
       (blocked_cycles_q >= 4'(DRAIN_CYCLES)) |-> !rx_beat_valid);
@@ -86,12 +86,12 @@ module tg_rx_mac_chk
   a_queue_write_order :
   assert property (@(posedge clk) disable iff (!rst_n) queue_write[1] |-> queue_write[0]);
 
-  // The running CRC keeps only 16- and 8-byte words
+  // Running CRC word sizes
   a_crc_middle_word :
   assert property (@(posedge clk) disable iff (!rst_n)
       (crc_op_valid && !crc_op_last) |-> (crc_op_nbytes == 5'd16 || crc_op_nbytes == 5'd8));
 
-  // One reason at most per frame event
+  // One reason per frame event
   a_event_one_reason :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {rx_stat_evt.fcs_err, rx_stat_evt.runt, rx_stat_evt.oversize, rx_stat_evt.code_err}

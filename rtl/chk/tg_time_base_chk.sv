@@ -47,7 +47,7 @@ module tg_time_base_chk
     end
   end
 
-  // Nanoseconds stay below one second everywhere
+  // Nanoseconds below one second
   a_counter_ns_range :
   assert property (@(posedge clk) disable iff (!rst_n) counter_ns < NS_PER_SEC);
   a_stat_ns_range :
@@ -61,7 +61,7 @@ module tg_time_base_chk
   a_sec_minus :
   assert property (@(posedge clk) disable iff (!rst_n) counter_sec_minus == counter_sec - 48'd1);
 
-  // Every port sees the same time in the same cycle
+  // Same time at every port
   a_ports_equal :
   assert property (@(posedge clk) disable iff (!rst_n) &port_same);
   a_stat_matches_port :
@@ -69,7 +69,7 @@ module tg_time_base_chk
       tb_stat.tod_sec == port_time[0].sec && tb_stat.tod_ns == port_time[0].ns &&
       tb_stat.tod_frac[31:16] == port_time[0].frac);
 
-  // Cycle count and free-running time advance every cycle
+  // Free-running time advances
   a_cycle_step :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n

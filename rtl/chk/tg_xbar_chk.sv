@@ -1,7 +1,7 @@
 // Crossbar assertions, bound into every tg_xbar
 
 // disable iff samples rst_n, which Verilator reports as a synchronous use
-// of the asynchronous reset; no logic is built from it.
+// of the asynchronous reset. No logic is built from it.
 // verilator lint_off SYNCASYNCNET
 module tg_xbar_chk
   import tg_pkg::*;
@@ -55,7 +55,7 @@ module tg_xbar_chk
       end
     end
 
-    // Only the connected stream, two stages later, with its sideband
+    // Connected stream two stages later
     a_valid_follows_connection :
     assert property (@(posedge clk) disable iff (!rst_n)
         xbar_egress_beat[e].valid == expect_valid_q[1]);

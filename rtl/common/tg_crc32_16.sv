@@ -8,8 +8,8 @@ module tg_crc32_16 (
 
   localparam logic [31:0] POLY_REFLECTED = 32'hEDB8_8320;
 
-  // Running value after each whole byte; synthesis flattens the chain into
-  // one XOR tree per bit and count
+  // Running value after each whole byte. Synthesis flattens the chain into
+  // one XOR tree per bit and count.
   logic [16:0][31:0] crc_after;
 
   always_comb begin

@@ -1,4 +1,4 @@
-// Reset synchronizer: asserts asynchronously, releases on the clock
+// Reset synchronizer with asynchronous assert and clocked release
 module tg_reset_sync (
     input  logic clk,
     input  logic rst_in_n,

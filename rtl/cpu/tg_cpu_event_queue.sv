@@ -30,8 +30,8 @@ module tg_cpu_event_queue
   logic push;
   logic pop;
 
-  // Every event offered is taken: queued, or dropped and counted when the
-  // queue is full or the port is held in soft reset
+  // Every offered event is taken. It is dropped and counted when the queue is
+  // full or the port is held in soft reset.
   assign cpu_lookup_event_ready = rst_n;
   assign offered = lookup_cpu_event.valid && cpu_lookup_event_ready;
   assign push = offered && !soft_reset && (32'(count_q) < DEPTH);
@@ -59,7 +59,7 @@ module tg_cpu_event_queue
     end
   end
 
-  // Event slots hold data only; their valid is the count
+  // Event slots, data only
   always_ff @(posedge clk) begin
     if (push) begin
       slots_q[write_ptr_q] <= lookup_cpu_event;

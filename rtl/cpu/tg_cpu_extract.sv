@@ -1,11 +1,10 @@
-// CPU egress FIFO: frames from the crossbar stored for the CPU stream
-//
-// A frame's first FIFO word is kept free for its CPU header, which is written
-// in the cycle after the end beat, once the length is known; only then is the
-// frame committed and visible to the reader. A bad frame, one that meets a
-// full FIFO or one cut by a disable or soft reset is rolled back to its header
-// word. The original FCS is not kept: an end beat of four bytes or less is not
-// written, and the reader trims the rest by the header's length.
+// CPU egress FIFO, which stores frames from the crossbar for the CPU stream.
+// We keep a frame's first word free for its CPU header and write the header in
+// the cycle after the end beat, when the length is known, and only then is the
+// frame visible to the reader. A bad frame, one that meets a full FIFO or one
+// cut by a disable or soft reset is rolled back to its header word. The
+// original FCS is dropped, because an end beat of four bytes or less is not
+// written and the reader trims the rest by the header's length.
 module tg_cpu_extract
   import tg_pkg::*;
 #(
@@ -36,8 +35,8 @@ module tg_cpu_extract
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_PTR_W = 2;
   localparam int unsigned OUT_COUNT_W = 3;
-  // Words that can still arrive after the arbiter saw the room: the end of the
-  // last frame in the two crossbar stages and our input register
+  // Words that can still arrive after the arbiter saw the room (the end of the
+  // last frame in the two crossbar stages and our input register)
   localparam int unsigned IN_FLIGHT_MARGIN = 8;
   localparam int unsigned HDR_PORT_LSB = 8;
   localparam int unsigned HDR_VID_LSB = 16;
@@ -113,7 +112,7 @@ module tg_cpu_extract
     reserve = 1'b0;
     data_write = 1'b0;
     if (in_header) begin
-      // A header inside a frame means the frame was cut: drop it
+      // Drop a frame cut by a header inside it
       rollback = frame_active_q;
       reserve  = !port_stopped;
     end else if (in_data) begin
@@ -199,7 +198,7 @@ module tg_cpu_extract
     end
   end
 
-  // FIFO RAM: data words, and the header word a cycle after each good end
+  // FIFO RAM
   tg_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(FIFO_WORDS)
@@ -260,7 +259,7 @@ module tg_cpu_extract
   assign word_valid = out_count_q != '0;
   assign word_data  = out_data_q[out_read_q];
 
-  // Room towards the arbiter and the sources
+  // Room to arbiter and sources
   assign free_words = USED_W'(FIFO_WORDS) - used_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

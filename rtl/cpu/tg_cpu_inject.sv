@@ -1,11 +1,10 @@
-// CPU inject: AXI4-Stream frames into the CPU instance of the buffer manager
-//
-// Each AXI frame starts with a header beat holding the length and the port
-// map. A good header is held until the buffer manager has the exact pages the
-// frame needs, with tready low, and then the frame goes out as a header beat
-// and data beats with the FCS appended. The header length decides the frame:
-// a stream that ends early (by tlast, or by tkeep on the tlast beat) ends the
-// frame as bad, and bytes past the length are discarded up to tlast.
+// CPU inject path from the AXI4-Stream into the CPU instance of the buffer
+// manager. Each frame starts with a header beat holding the length and the
+// port map, and we hold a good header with tready low until the buffer manager
+// has the exact pages the frame needs. The frame then goes out as a header beat
+// and data beats with the FCS appended. The header length rules, so a stream
+// that ends early (by tlast, or by tkeep on the tlast beat) ends the frame as
+// bad and bytes past the length are discarded up to tlast.
 module tg_cpu_inject
   import tg_pkg::*;
 (
@@ -28,7 +27,7 @@ module tg_cpu_inject
     input logic [PAGE_CNT_W-1:0] ibm_cpu_free_pages,
     input logic ibm_cpu_init_done,
 
-    // One pulse for each frame dropped for its header or cut short
+    // Drop pulse per frame
     output logic inject_drop
 );
 
@@ -37,8 +36,8 @@ module tg_cpu_inject
   localparam int unsigned PAGE_BYTES = PAGE_WORDS * LANES;
   localparam int unsigned PAGES_NEEDED_W = 7;
   localparam int unsigned MAP_LSB = 64;
-  // Cycles with tready low after each frame: covers the FCS spill beat and
-  // lets the free page count take in the frame just sent
+  // Cycles with tready low after each frame. They cover the FCS spill beat and
+  // let the free page count take in the frame just sent.
   localparam int unsigned GAP_CYCLES = 4;
   localparam int unsigned GAP_W = 3;
 
@@ -56,7 +55,7 @@ module tg_cpu_inject
     KIND_ABORT
   } tg_stage_kind_e;
 
-  // One entry of the CRC and FCS stages
+  // CRC and FCS stage entry
   typedef struct packed {
     logic valid;
     tg_stage_kind_e kind;
@@ -209,7 +208,7 @@ module tg_cpu_inject
     end
   end
 
-  // CRC stage: the running CRC takes in each data beat as it moves on
+  // CRC stage
   tg_crc32_16 u_crc (
       .crc_in(crc_q),
       .crc_data(crc_stage_q.data),
@@ -257,7 +256,7 @@ module tg_cpu_inject
     end
   end
 
-  // FCS stage: the FCS goes in after the last byte and may spill one beat
+  // FCS stage
   logic [DATA_W+31:0] fcs_placed;
   logic [DATA_W-1:0] keep_mask;
   logic [31:0] fcs;

@@ -1,5 +1,4 @@
-// CPU port: inject stream into the CPU buffer manager, and the CPU egress
-// FIFO with the event queue towards the CPU stream
+// CPU port with its inject path, egress FIFO and event queue
 module tg_cpu_port
   import tg_pkg::*;
 (
@@ -27,7 +26,7 @@ module tg_cpu_port
     output logic m_axis_tvalid,
     input logic m_axis_tready,
 
-    // CPU instance of the buffer manager
+    // CPU buffer manager
     output logic cpu_ibm_beat_valid,
     output tg_beat_t cpu_ibm_beat,
     output logic [CYCLE_W-1:0] cpu_ibm_sof_cycle,
@@ -70,7 +69,7 @@ module tg_cpu_port
   logic event_valid;
   tg_event_t event_head;
   logic event_pop;
-  // Drop pulses have no counter yet and are watched by the bound checker
+  // The overflow pulse has no counter and is watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic overflow_drop;
   /* verilator lint_on UNUSEDSIGNAL */

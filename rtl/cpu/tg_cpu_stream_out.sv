@@ -1,8 +1,7 @@
-// Stream to the CPU: stored frames and event messages onto m_axis
-//
-// Between frames the output alternates between the event queue and the FIFO
-// when both have something. A frame's header word gives the length, from
-// which the beat count, tlast and the last beat's tkeep follow.
+// Stream to the CPU, carrying stored frames and event messages onto m_axis.
+// Between frames we alternate between the event queue and the FIFO when both
+// have something. A frame's header word gives the length, from which the beat
+// count, tlast and the last beat's tkeep follow.
 module tg_cpu_stream_out
   import tg_pkg::*;
 (

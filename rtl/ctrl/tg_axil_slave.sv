@@ -1,10 +1,9 @@
-// AXI4-Lite front end of the register block
-//
-// Accepts one write and one read at a time. The address and data channels of
-// a write are taken in any order and the register write happens once both are
-// held. A read is handed to the register side as a one-cycle request and
-// answered whenever the register side reports it done, which is the next cycle
-// for plain registers and a few cycles later for counters.
+// AXI4-Lite front end of the register block, with one write and one read open
+// at a time. The address and data channels of a write are taken in any order,
+// and the register write happens once both are held. A read goes to the
+// register side as a one-cycle request and is answered when the register side
+// reports it done, which is the next cycle for plain registers and a few cycles
+// later for counters.
 module tg_axil_slave
   import tg_pkg::*;
 (

@@ -1,11 +1,10 @@
-// 64-bit counter RAM behind the statistics accumulators
-//
-// A scan walks every port and counter, one a cycle, and adds the accumulator
-// to the RAM word in a three-stage read-modify-write. A software read of a low
-// half takes the next slot as a forced flush and returns the sum it writes,
-// which also latches the high half. No two slots in flight may name one
-// address, so the read never misses an earlier write. Until the first scan pass
-// has written a word the RAM holds no count, and the accumulator alone is it.
+// 64-bit counter RAM behind the statistics accumulators. A scan walks every
+// port and counter, one a cycle, and adds the accumulator to the RAM word in a
+// three-stage read-modify-write. A software read of a low half takes the next
+// slot as a forced flush, returns the sum it writes and latches the high half.
+// No two slots in flight may name one address, so the read never misses an
+// earlier write, and until the first scan pass reaches a word the accumulator
+// alone holds its count.
 module tg_counter_bank
   import tg_pkg::*;
 #(
@@ -92,7 +91,7 @@ module tg_counter_bank
   assign take_scan = !take_forced && !scan_collides;
 
   // A forced read of a word the first pass has not reached yet only peeks at
-  // the accumulator: it neither clears it nor writes the RAM.
+  // the accumulator and neither clears it nor writes the RAM.
   always_comb begin
     slot_s0 = '0;
     if (take_forced) begin

@@ -1,5 +1,4 @@
-// Register block: AXI4-Lite slave, settings, time-base and table commands,
-// and the 64-bit per-port counters
+// Register block and 64-bit per-port counters behind AXI4-Lite
 module tg_ctrl
   import tg_pkg::*;
 (
@@ -28,7 +27,7 @@ module tg_ctrl
     output logic s_axil_rvalid,
     input logic s_axil_rready,
 
-    // Settings: committed per-port set, immediate controls, globals
+    // Committed, immediate and global settings
     output tg_port_cfg_t   port_cfg  [NUM_XPORTS],
     output tg_port_ctl_t   port_ctl  [NUM_XPORTS],
     output tg_global_cfg_t global_cfg,
@@ -84,7 +83,7 @@ module tg_ctrl
   logic snap_clear;
   logic [BYTE_ACC_W-1:0] snap_value_q;
 
-  // Counter block: REG_CNT_BASE + port * 0x100 + counter * 8, LO then HI.
+  // Counters sit at REG_CNT_BASE + port * 0x100 + counter * 8, LO then HI.
   // Bit 2 picks the half and plays no part in the decode.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic counter_maps(input logic [REG_ADDR_W-1:0] addr);
@@ -202,7 +201,7 @@ module tg_ctrl
       reg_write_addr
   );
 
-  // Read response: plain registers answer in the next cycle, counters later
+  // Read response
   assign counter_read_valid = reg_read_valid && counter_maps(reg_read_addr);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,9 +1,8 @@
-// Global, time-base and table-command registers
-//
-// Writes land in one cycle. The time-base and table commands leave as
-// one-cycle pulses with their arguments held in the registers behind them.
-// A table response is written back into the argument registers, so software
-// reads the entry it asked for from the same addresses it wrote.
+// Global, time-base and table-command registers. Writes land in one cycle, and
+// the time-base and table commands leave as one-cycle pulses with their
+// arguments held in the registers behind them. A table response is written back
+// into the argument registers, so software reads the entry it asked for from
+// the same addresses it wrote.
 module tg_reg_file
   import tg_pkg::*;
 (
@@ -167,7 +166,7 @@ module tg_reg_file
     wr_tbl_index = reg_write_valid && write_hits(reg_write_addr, REG_TBL_INDEX);
   end
 
-  // Every address this block answers, read or write
+  // Address hit decode
   function automatic logic block_maps(input logic [REG_ADDR_W-1:0] addr);
     logic hit;
     hit = 1'b0;
@@ -343,7 +342,7 @@ module tg_reg_file
     end
   end
 
-  // Table command arguments, written back by the response
+  // Table command arguments
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_vid_q <= '0;

@@ -1,10 +1,9 @@
-// Per-port registers: immediate controls, shadowed settings and status
-//
-// Software writes the shadow set and a commit copies every port's shadow set
-// into the committed set at once; the units take the committed set at their
-// own frame boundaries. Enable and soft reset bypass the shadow. PORT_STATUS
-// busy covers the time in which copies queued before a disable or soft reset
-// can still be waiting for a queue head, timed from the start of the disable.
+// Per-port registers with immediate controls, shadowed settings and status.
+// Software writes the shadow set, and a commit copies every port's shadow set
+// into the committed set at once, which the units take at their frame
+// boundaries. Enable and soft reset bypass the shadow. PORT_STATUS busy covers
+// the time in which copies queued before a disable or soft reset can still be
+// waiting for a queue head, timed from the start of the disable.
 module tg_shadow
   import tg_pkg::*;
 (
@@ -27,8 +26,8 @@ module tg_shadow
 );
 
   // Drain time. The worst case is every buffer full of copies that all wait
-  // behind one 10G egress: 33 x 16 KiB at 10 Gb/s is 432.5 us, 139,370
-  // cycles. Busy is held for 64 to 65 ticks of 4,096 cycles (at least 262,144
+  // behind one 10G egress, and 33 x 16 KiB at 10 Gb/s is 432.5 us (139,370
+  // cycles). Busy is held for 64 to 65 ticks of 4,096 cycles (at least 262,144
   // cycles, 813 us) after the disable or soft reset starts.
   localparam int unsigned DRAIN_TICK_W = 12;
   localparam int unsigned DRAIN_TICKS = 65;
@@ -76,7 +75,7 @@ module tg_shadow
         (addr[5:0] <= OFFSET_LAST) && (addr[1:0] == 2'b00);
   endfunction
 
-  // The field is [13:0]; a value outside 64..9216 is pulled to the limit
+  // A value of the [13:0] field outside 64..9216 is pulled to the limit
   function automatic logic [LEN_W-1:0] clamp_mtu(input logic [LEN_W-1:0] value);
     logic [LEN_W-1:0] mtu;
     if (32'(value) < MTU_MIN) begin
@@ -164,7 +163,7 @@ module tg_shadow
       end
     end
 
-    // Drain timer, restarted whenever the port goes from active to stopped
+    // Drain timer
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         drain_count_q[port] <= '0;

@@ -1,10 +1,8 @@
-// Per-port statistics accumulators
-//
-// Every event is registered, decoded into counter increments and added to a
-// narrow accumulator per port and counter. The counter bank takes one
-// accumulator a cycle: the snapshot leaves in the next cycle, and with clear
-// set the accumulator restarts from this cycle's increment, so no event is
-// ever lost between the accumulator and the counter RAM.
+// Per-port statistics accumulators. Every event is registered, decoded into
+// counter increments and added to a narrow accumulator per port and counter.
+// The counter bank takes one accumulator a cycle and gets its snapshot in the
+// next cycle. With clear set the accumulator restarts from this cycle's
+// increment, so no event is lost between the accumulator and the counter RAM.
 module tg_stats
   import tg_pkg::*;
 #(
@@ -19,7 +17,7 @@ module tg_stats
     input tg_ibm_evt_t ibm_stat_evt[NUM_XPORTS],
     input tg_tx_evt_t  tx_stat_evt [NUM_XPORTS],
 
-    // Snapshot request from the counter bank
+    // Counter bank snapshot request
     input logic snap_valid,
     input logic [PORT_W-1:0] snap_port,
     input logic [4:0] snap_counter,
@@ -45,7 +43,7 @@ module tg_stats
   tg_ibm_evt_t ibm_evt_q[NUM_XPORTS];
   tg_tx_evt_t tx_evt_q[NUM_XPORTS];
 
-  // Accumulators, zero-extended to one width for the snapshot mux
+  // Accumulators
   logic [BYTE_ACC_W-1:0] acc_value[NUM_XPORTS][NUM_COUNTERS];
   // Carry out of each accumulator add, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */

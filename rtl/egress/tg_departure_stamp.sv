@@ -1,7 +1,7 @@
-// Departure stamp of a transmitted frame: the time of the cycle whose strobe
-// takes /S/, plus eight byte times for a lane-8 start and the port's transmit
-// compensation, for both the time of day and the free-running time. The sum
-// runs over four register stages so no add is wider than 33 bits.
+// Departure stamp of a transmitted frame, which is the time of the cycle whose
+// strobe takes /S/ plus eight byte times for a lane-8 start and the port's
+// transmit compensation, for both the time of day and the free-running time.
+// The sum runs over four register stages so no add is wider than 33 bits.
 module tg_departure_stamp
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -31,7 +31,7 @@ module tg_departure_stamp
 
   logic [3:0] valid_q;
 
-  // Stage 1: the /S/ cycle's time and the offset in 2^-16 ns
+  // Stage 1 capture
   logic [SUM_W-1:0] offset_s1;
   logic [SEC_W-1:0] sec_s1;
   logic [NS_W-1:0] ns_s1;
@@ -39,7 +39,7 @@ module tg_departure_stamp
   logic [FR_W-1:0] fr_s1;
   logic [31:0] lane_time;
 
-  // Stage 2: fraction, nanoseconds and the low free-running half
+  // Stage 2 fraction and nanosecond adds
   logic [SEC_W-1:0] sec_s2;
   logic [NS_W-1:0] ns_s2;
   logic frac_carry_s2;
@@ -48,7 +48,7 @@ module tg_departure_stamp
   logic [FR_LO_W-1:0] fr_lo_s2;
   logic [FR_HI_W-1:0] fr_hi_s2;
 
-  // Stage 3: nanoseconds with and without the wrap, seconds plus one
+  // Stage 3 wrap candidates
   logic [SEC_W-1:0] sec_s3;
   logic sec_carry_s3;
   logic [SEC_LO_W-1:0] sec_lo_next_s3;
@@ -99,7 +99,7 @@ module tg_departure_stamp
       fr_s3 <= {fr_hi_s2 + FR_HI_W'(fr_carry_s2), fr_lo_s2};
     end
 
-    // Stage 4: pick the wrapped nanoseconds when they are not negative
+    // Stage 4 wrap select
     if (valid_q[2]) begin
       departure.ns <= wrap ? ns_wrapped_s3[NS_W-1:0] : ns_kept_s3;
       departure.sec <= wrap ?

@@ -1,9 +1,9 @@
-// Egress editor: turns the FIFO's header and data beats into the bytes the
-// framer sends. Every beat is appended to a byte residue that always keeps the
-// last four bytes back, so the original FCS can be dropped at the end beat
-// without looking ahead; a word leaves as soon as sixteen bytes are known to
-// be frame bytes. After the end beat, pad bytes and the trailer are appended
-// from the same residue until it is empty.
+// Egress editor, which turns the FIFO's header and data beats into the bytes
+// the framer sends. We append every beat to a byte residue that keeps the last
+// four bytes back, so the original FCS can be dropped at the end beat without
+// looking ahead. A word leaves as soon as sixteen bytes are known to be frame
+// bytes. After the end beat, pad bytes and the trailer are appended from the
+// same residue until it is empty.
 module tg_editor
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -53,7 +53,7 @@ module tg_editor
   tg_edit_state_e state_q;
   tg_edit_state_e state_next;
 
-  // Residue of bytes not yet sent
+  // Unsent byte residue
   logic [RESIDUE_BYTES-1:0][7:0] residue_q;
   logic [COUNT_W-1:0] residue_count_q;
   logic [RESIDUE_BYTES-1:0][7:0] residue_next;
@@ -98,7 +98,7 @@ module tg_editor
   logic step;
   tg_hdr_t head_hdr;
   logic [TRAILER_BYTES-1:0][7:0] head_trailer;
-  // Of the parse, the editor reads the PTP results and offsets
+  // The editor reads only the PTP results and offsets of the parse
   /* verilator lint_off UNUSEDSIGNAL */
   tg_egress_parse_t parse;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -127,7 +127,7 @@ module tg_editor
   assign head_is_data = fifo_head_valid && !fifo_head.beat.hdr;
   assign head_hdr = tg_hdr_t'(fifo_head.beat.data);
 
-  // Tag removal applies to a first beat that is whole and carries a VLAN tag
+  // Tag removal on first beat
   assign strip_tag = first_beat_q && untag_q && !fifo_head.beat.eop &&
       ({fifo_head.beat.data[VLAN_TAG_OFFSET*8+:8], fifo_head.beat.data[VLAN_TAG_OFFSET*8+8+:8]}
        == TPID_VLAN);
@@ -148,7 +148,7 @@ module tg_editor
   assign tail_remaining = tail_length_q - tail_offset_q;
   assign tail_last = (tail_remaining <= TAIL_W'(LANES));
 
-  // Byte of the tail: pad zeros, then the trailer
+  // Pad and trailer bytes
   function automatic logic [7:0] tail_byte(input logic [TAIL_W-1:0] position,
                                            input logic [TAIL_W-1:0] pad,
                                            input logic [TRAILER_BYTES-1:0][7:0] trailer);
@@ -162,7 +162,7 @@ module tg_editor
     return trailer_padded[trailer_index[3:0]];
   endfunction
 
-  // Chunk: the data beat in the body, pad and trailer bytes in the tail
+  // Chunk of body or tail bytes
   always_comb begin
     chunk = fifo_head.beat.data;
     chunk_count = COUNT_W'(fifo_head.beat.nbytes);
@@ -176,7 +176,7 @@ module tg_editor
     end
   end
 
-  // Append the chunk behind the residue
+  // Append chunk to residue
   always_comb begin
     for (int index = 0; index < MERGE_BYTES; index++) begin
       logic [COUNT_W-1:0] chunk_index;
@@ -193,7 +193,7 @@ module tg_editor
 
   assign merged_count = residue_count_q + chunk_count;
 
-  // End of the body: drop the FCS unless it stays as payload, then size the pad
+  // FCS drop and pad size
   assign strip_count = (trailer_q == TRAILER_APPEND) ? '0 :
       (merged_count < COUNT_W'(FCS_BYTES)) ? merged_count : COUNT_W'(FCS_BYTES);
   assign end_count = merged_count - strip_count;
@@ -226,7 +226,7 @@ module tg_editor
           fifo_pop = desc_ready;
           state_next = EDIT_BODY;
         end else if (head_is_data) begin
-          // Stray beat of a frame cut by a soft reset
+          // Stray beat after soft reset
           step = 1'b1;
           fifo_pop = 1'b1;
         end
@@ -383,7 +383,7 @@ module tg_editor
         unique case (state_q)
           EDIT_IDLE: begin
             if (head_is_header) begin
-              // Egress settings are taken once per frame, here
+              // Per-frame settings taken here
               first_beat_q <= 1'b1;
               sop_pending_q <= 1'b1;
               untag_q <= fifo_head.untag;
@@ -431,7 +431,7 @@ module tg_editor
     end
   end
 
-  // Frame parse over the beats taken
+  // Frame parse
   tg_egress_parse u_parse (
       .clk(clk),
       .rst_n(rst_n),
@@ -442,19 +442,19 @@ module tg_editor
       .parse(parse)
   );
 
-  // Correction applies to an event message whose correctionField ends by
-  // byte 63, at 10G only. At 25G the checksum word is loaded one to three
-  // cycles after /S/, before the sum can be ready, so those frames leave
-  // unchanged rather than run out of data. Over UDP the checksum must still be in the residue when the last
-  // correctionField byte arrives, which every IPv4 header length that fits
-  // allows; the check keeps an odd frame from waiting on itself.
+  // We correct an event message whose correctionField ends by byte 63, at 10G
+  // only. At 25G the checksum word is loaded one to three cycles after /S/,
+  // before the sum can be ready, so those frames leave unchanged rather than
+  // run out of data. Over UDP the checksum must still be in the residue when
+  // the last correctionField byte arrives. Every IPv4 header length that fits
+  // allows this, and the check keeps an odd frame from waiting on itself.
   assign correction_last = parse.correction_offset + OFFSET_W'(7);
   assign patch_frame = ptp_on_q && parse.ptp_event && !correction_last[OFFSET_W-1] &&
       (!parse.ptp_over_udp || correction_last[3:0] >= 4'd5);
   assign correction_out = LEN_W'(parse.correction_offset) - (untagged_q ? LEN_W'(4) : '0);
   assign checksum_out = LEN_W'(parse.checksum_offset) - (untagged_q ? LEN_W'(4) : '0);
 
-  // Old field values from the merged bytes once the last one has arrived
+  // Old field values
   assign capture = patch_frame && !captured_q && state_q == EDIT_BODY && head_is_data &&
       (beat_count_q == correction_last[6:4]) && (!fifo_head.beat.eop ||
       (NBYTES_W'(correction_last[3:0]) + NBYTES_W'(FCS_BYTES) < fifo_head.beat.nbytes));

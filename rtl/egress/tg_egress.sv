@@ -1,12 +1,12 @@
-// Egress path of one line port: egress FIFO, editor and framer. A port that
-// is disabled or in soft reset keeps taking beats from the crossbar and drops
-// them, so every source finishes its transfer, and after it comes back it
-// drops beats until the next header.
+// Egress path of one line port, made of the egress FIFO, editor and framer.
+// A port that is disabled or in soft reset keeps taking beats from the
+// crossbar and drops them, so every source finishes its transfer. After it
+// comes back it drops beats until the next header.
 module tg_egress
   import tg_pkg::*;
   import tg_egress_pkg::*;
 #(
-    // Every port runs the same logic; PORT only tells the instances apart
+    // Every port runs the same logic, and PORT only tells the instances apart
     /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned PORT = 0
     /* verilator lint_on UNUSEDPARAM */
@@ -27,7 +27,7 @@ module tg_egress
     output logic egress_room,
     output logic egress_idle,
 
-    // PCS transmit: the model takes pcs_tx_word in each strobe cycle
+    // PCS transmit
     input logic pcs_tx_strobe,
     output tg_xgmii_t pcs_tx_word,
 
@@ -60,7 +60,7 @@ module tg_egress
 
   logic start_taken;
   logic start_lane8;
-  // The departure stamp has no consumer in the egress yet. The transparent
+  // The departure stamp has no consumer in the egress. The transparent
   // clock forms the same free-running sum three cycles sooner, and the checker
   // compares the two.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -68,7 +68,7 @@ module tg_egress
   tg_departure_t departure;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Discard while off and until the next header after
+  // Discard state
   assign port_off = ctl.soft_reset || !ctl.enable;
   assign fifo_write = xbar_egress_beat.valid && !port_off &&
       (!wait_header_q || xbar_egress_beat.beat.hdr);
@@ -155,7 +155,7 @@ module tg_egress
       .framer_idle(framer_idle)
   );
 
-  // Departure stamp of the /S/ the PCS takes
+  // Departure stamp
   assign start_lane8 = pcs_tx_word.ctrl[LANES/2] &&
       (pcs_tx_word.data[(LANES/2)*8+:8] == XGMII_START);
   assign start_taken = pcs_tx_strobe &&

@@ -1,8 +1,8 @@
 // Egress FIFO of one port. While it is empty an arriving beat is offered to
 // the editor in the same cycle, and kept only if the editor does not take it,
 // so a cut-through frame loses no cycle here. Kept beats land in a short flop
-// queue while the RAM is empty; once the port falls behind they queue in the
-// RAM and are prefetched into the flop queue in order. Room is granted
+// queue while the RAM is empty, and once the port falls behind they queue in
+// the RAM and are prefetched into the flop queue in order. Room is granted
 // against the full RAM depth less every beat a source may still have in flight.
 module tg_egress_fifo
   import tg_pkg::*;
@@ -40,7 +40,7 @@ module tg_egress_fifo
   logic ram_read;
   logic [ENTRY_W-1:0] ram_rdata;
 
-  // Flop queue, entry 0 is the head
+  // Flop queue, head at 0
   tg_egress_entry_t queue_q[OUT_QUEUE_DEPTH];
   logic [QUEUE_W-1:0] queue_count_q;
   logic [QUEUE_W-1:0] queue_after_pop;
@@ -60,7 +60,7 @@ module tg_egress_fifo
   logic room_next;
   logic [COUNT_W-1:0] eop_count_q;
 
-  // An empty FIFO passes the arriving beat straight to the head
+  // Fall-through when empty
   assign fall_through = fifo_write && (queue_count_q == '0) && (ram_count_q == '0) &&
       !ram_read_pending_q;
   assign kept_write = fifo_write && !(fall_through && fifo_pop);
@@ -115,7 +115,7 @@ module tg_egress_fifo
     end
   end
 
-  // Queue shifts down on a pop; the pushed entry lands behind the survivors
+  // Queue shifts down on a pop, and a push lands behind the survivors
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_count_q <= '0;
@@ -139,7 +139,7 @@ module tg_egress_fifo
   assign fifo_head = (queue_count_q != '0) ? queue_q[0] : fifo_wdata;
   assign fifo_head_valid = (queue_count_q != '0) || fall_through;
 
-  // Occupancy counts the RAM, the read in flight and the queue
+  // Occupancy
   assign occupancy_next = OCC_W'(ram_count_q) + OCC_W'(ram_write) - OCC_W'(ram_read) +
       OCC_W'(ram_read) + OCC_W'(queue_count_next);
 

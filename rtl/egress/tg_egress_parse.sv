@@ -2,7 +2,7 @@
 // takes and keeps the VLAN, EtherType, IPv4, UDP and PTPv2 fields found in the
 // first four beats, with the byte offsets of the PTP correctionField and the
 // UDP checksum. A field is seen only if it lies within the frame and below
-// byte 64; every result is valid from the cycle after the beat that holds it.
+// byte 64. Every result is valid from the cycle after the beat that holds it.
 module tg_egress_parse
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -60,7 +60,7 @@ module tg_egress_parse
   logic eth_ptp;
   logic udp_ptp;
 
-  // Byte or half-word of this beat at a frame offset, if it is in the beat
+  // Byte and half-word pickers
   function automatic logic in_beat(input logic [OFFSET_W-1:0] offset, input int unsigned size,
                                    input logic [INDEX_W-1:0] index,
                                    input logic [NBYTES_W-1:0] nbytes);
@@ -73,7 +73,7 @@ module tg_egress_parse
     return {data[{half, 1'b0}*8+:8], data[{half, 1'b1}*8+:8]};
   endfunction
 
-  // Layer 2 and 3 fields from the registered bytes
+  // Layer 2 and 3 fields
   assign vlan_present = l2_seen_q[0] && ({l2_bytes_q[0], l2_bytes_q[1]} == ETHERTYPE_VLAN);
   assign l3_offset = vlan_present ? OFFSET_W'(L2_FIRST + 6) : OFFSET_W'(L2_FIRST + 2);
   assign ethertype_seen = vlan_present ? l2_seen_q[2] : l2_seen_q[0];
@@ -105,7 +105,7 @@ module tg_egress_parse
   assign dport_offset = l4_offset + OFFSET_W'(UDP_DPORT_OFFSET);
   assign udp_ptp_offset = l4_offset + OFFSET_W'(UDP_HEADER_BYTES);
 
-  // PTP header start, messageType and versionPTP
+  // PTP header fields
   assign eth_ptp = ethertype_seen && (parse.ethertype == ETHERTYPE_PTP);
   assign udp_ptp = parse.udp && dport_seen_q && (dport_q == UDP_PORT_PTP_EVENT);
   assign ptp_offset = eth_ptp ? l3_offset : udp_ptp_offset;

@@ -2,7 +2,7 @@
 package tg_egress_pkg;
   import tg_pkg::*;
 
-  // Beats and the per-frame facts that ride with them through the FIFO
+  // FIFO beat with frame facts
   typedef struct packed {
     logic [PORT_W-1:0] src_port;
     logic untag;
@@ -12,14 +12,14 @@ package tg_egress_pkg;
     tg_beat_t beat;
   } tg_egress_entry_t;
 
-  // Frame notice from the editor to the framer, sent with the header beat
+  // Editor to framer notice
   typedef struct packed {
     logic cut;
     tg_speed_e src_speed;
     logic [CYCLE_W-1:0] sof_cycle;
   } tg_frame_desc_t;
 
-  // Flop queue between the FIFO RAM and the editor
+  // FIFO flop queue
   localparam int unsigned OUT_QUEUE_DEPTH = 4;
   // Cycles from egress_room to the beat it allows reaching the FIFO
   localparam int unsigned ROOM_ROUND_TRIP = 6;
@@ -34,7 +34,7 @@ package tg_egress_pkg;
   localparam int unsigned GAP_W = 5;
   localparam int unsigned DIC_W = 3;
 
-  // Frame fields the editor finds in the first four data beats
+  // Parsed frame fields
   localparam int unsigned PARSE_BEATS = 4;
   localparam int unsigned OFFSET_W = 7;
   localparam logic [15:0] ETHERTYPE_VLAN = 16'h8100;
@@ -60,11 +60,11 @@ package tg_egress_pkg;
     logic [OFFSET_W-1:0] checksum_offset;
   } tg_egress_parse_t;
 
-  // Lane-8 start offsets: 8 byte times in 2^-16 ns, rounded
+  // Lane-8 start offsets (8 byte times in 2^-16 ns, rounded)
   localparam logic [31:0] LANE8_TIME_10G = 32'd419430;
   localparam logic [31:0] LANE8_TIME_25G = 32'd167772;
 
-  // Departure stamp of the frame whose /S/ the PCS took
+  // Departure stamp
   typedef struct packed {
     logic [SEC_W-1:0] sec;
     logic [NS_W-1:0] ns;

@@ -98,7 +98,11 @@ module tg_framer
   logic [CYCLE_W-1:0] armed_sof_q;
   tg_speed_e armed_speed_q;
   logic desc_valid_q;
+  // A frame read from the buffer launches on the prefill rule, so its SOF
+  // cycle and ingress speed are not read here
+  // verilator lint_off UNUSEDSIGNAL
   tg_frame_desc_t desc_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic skip_desc_q;
 
   // Output register

@@ -16,7 +16,7 @@ module tg_ptp_patch
     input logic [FR_W-1:0] frame_fr,
     input logic frame_end,
 
-    // The /S/ strobe cycle, its lane and free-running time
+    // Start strobe, lane and time
     input logic start_taken,
     input logic start_lane8,
     input tg_speed_e port_speed,
@@ -36,8 +36,8 @@ module tg_ptp_patch
   localparam int unsigned DEPARTURE_W = $clog2(DEPARTURE_DEPTH + 1);
   localparam int unsigned HALF_FR = FR_W / 2;
 
-  // Departure free-running stamp: the same sum as the departure stamp's, with
-  // the offsets registered ahead so it is ready in the cycle after /S/
+  // Departure free-running stamp, the same sum as in the departure stamp. The
+  // offsets are registered ahead so it is ready in the cycle after /S/.
   logic [32:0] offset_lane0_q;
   logic [32:0] offset_lane8_q;
   logic [32:0] start_offset;
@@ -72,8 +72,8 @@ module tg_ptp_patch
   assign departure_valid = stamp_half_q;
   assign departure_fr = {stamp_high_q + HALF_FR'(stamp_carry_q), stamp_low_q};
 
-  // Departure stamps of frames the editor has not finished; stamps of frames
-  // it has already left are owed and dropped on arrival
+  // Departure stamps of frames the editor has not finished. A stamp of a frame
+  // it has already left is owed and dropped on arrival.
   logic [FR_W-1:0] departure_q[DEPARTURE_DEPTH];
   logic [DEPARTURE_W-1:0] departure_count_q;
   logic [DEPARTURE_W-1:0] owed_q;
@@ -119,7 +119,7 @@ module tg_ptp_patch
   logic [63:0] old_correction_q;
   logic [15:0] old_checksum_q;
 
-  // Residence: low and high halves of the 48-bit difference
+  // Residence halves
   logic residence_start;
   logic residence_half_q;
   logic residence_valid_q;
@@ -215,21 +215,21 @@ module tg_ptp_patch
       residence_high_q <= residence_high_q - HALF_FR'(residence_borrow_q);
     end
 
-    // Stage 1: low half of the sum and the residence fold
+    // Stage 1 low half
     if (sum_start) begin
       {low_carry_q, sum_low_q} <= {1'b0, old_correction_q[31:0]} + {1'b0, residence[31:0]};
       sum_high_q <= {1'b0, old_correction_q[63:32]} + 33'(residence[FR_W-1:32]);
       fold_q <= 18'(residence[47:32]) + 18'(residence[31:16]) + 18'(residence[15:0]);
     end
 
-    // Stage 2: high half, and whether the 64-bit sum wrapped
+    // Stage 2 high half and wrap
     if (sum_stage_q[0]) begin
       correction_q <= {high_with_carry[31:0], sum_low_q};
       wrapped_q <= high_with_carry[32];
       residence_mod_q <= residence_mod;
     end
 
-    // Stage 3: checksum; a zero checksum means none and stays zero
+    // Stage 3 checksum. A zero checksum means none and stays zero.
     if (sum_stage_q[1]) begin
       if (old_checksum_q == 16'h0000) begin
         checksum_q <= 16'h0000;

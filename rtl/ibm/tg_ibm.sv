@@ -15,7 +15,7 @@ module tg_ibm
     input tg_port_ctl_t ctl,
     input tg_port_cfg_t cfg,
     input tg_global_cfg_t global_cfg,
-    // Speed and usability of every egress
+    // Egress speed and usability
     input logic [NUM_XPORTS-1:0] egress_fast_map,
     input logic [NUM_XPORTS-1:0] egress_enable_map,
 

@@ -1,4 +1,4 @@
-// Packet buffer: four one-port banks interleaved by word
+// Packet buffer of four one-port banks interleaved by word
 module tg_ibm_banks
   import tg_pkg::*;
 (

@@ -14,14 +14,14 @@ module tg_ibm_bypass
     input tg_beat_t rx_beat,
     input logic collect_enable,
 
-    // Fast-path request of the frame being collected, or none
+    // Fast-path request
     input logic bypass_req,
     input logic bypass_abandon,
     input tg_meta_t bypass_meta,
     input logic fast_grant_valid,
     input logic [STREAM_W-1:0] fast_grant_stream,
 
-    // Final decision of the bypassed frame
+    // Final decision
     input logic bypass_decide,
     input logic [NUM_XPORTS-1:0] bypass_stomp,
 

@@ -3,7 +3,7 @@
 package tg_ibm_pkg;
   import tg_pkg::*;
 
-  // Queues: one VOQ per egress (the CPU included), then the multicast queue
+  // One VOQ per egress (the CPU included), then the multicast queue
   localparam int unsigned NUM_QUEUES = NUM_XPORTS + 1;
   localparam int unsigned MC_QUEUE = NUM_XPORTS;
   localparam int unsigned QUEUE_W = $clog2(NUM_QUEUES);
@@ -45,7 +45,7 @@ package tg_ibm_pkg;
     logic [PAGE_W-1:0] frame;
   } tg_ibm_frame_evt_t;
 
-  // Per-frame facts kept for the read streams
+  // Per-frame read facts
   typedef struct packed {
     tg_speed_e speed;
     logic cut_ok;

@@ -19,7 +19,7 @@ module tg_ibm_queues
     input logic [NUM_XPORTS-1:0] egress_fast_map,
     input logic [NUM_XPORTS-1:0] egress_enable_map,
 
-    // Frame table (written by the writer)
+    // Frame table
     input logic [PAGE_W-1:0] page_link[PAGES],
     input tg_ibm_frame_state_t frame_state[PAGES],
     input tg_ibm_frame_meta_t frame_meta[PAGES],
@@ -37,7 +37,7 @@ module tg_ibm_queues
     input tg_grant_t arb_ibm_grant,
     output tg_ibm_start_t stream_start,
 
-    // Queue state for the fast path and the enqueue
+    // Queue state
     output logic [NUM_XPORTS-1:0] voq_busy_map,
     output logic [NUM_XPORTS-1:0] mcq_uc_map,
     output logic [NUM_XPORTS-1:0] mcq_mc_map,
@@ -65,7 +65,7 @@ module tg_ibm_queues
   logic [REF_W-1:0] refs_q[PAGES];
   logic [PAGES-1:0] pending_free_q;
 
-  // Port reset or disable: every frame queued before it is dropped, even
+  // On a port reset or disable every frame queued before it is dropped, even
   // after the port comes back, while later frames queue normally. We mark
   // every frame while the port is held, and a frame's mark clears when it is
   // next queued, which cannot happen while the port is held.
@@ -227,7 +227,7 @@ module tg_ibm_queues
   end
   assign drop_frame = queue_head_q[drop_queue];
 
-  // Multicast head: a bad frame goes whole, otherwise one copy at a time
+  // A bad multicast head goes whole, otherwise one copy at a time
   assign drop_pick_source = head_flush[MC_QUEUE] ? mc_head_residual :
       (mc_head_residual & ~egress_enable_map);
   always_comb begin
@@ -340,7 +340,7 @@ module tg_ibm_queues
     end
   end
 
-  // Queued copies per egress and class in the multicast queue
+  // Multicast queue copy counts
   logic [NUM_XPORTS-1:0] mc_leave_map;
   assign mc_leave_map = (grant_ok && arb_ibm_grant.mc) ? arb_ibm_grant.port_map :
       (drop_any && (drop_queue == QUEUE_W'(MC_QUEUE))) ? drop_bits : '0;
@@ -456,7 +456,7 @@ module tg_ibm_queues
 
   assign cur_refs_one = refs_q[cur_frame] == REF_W'(1);
 
-  // Page walk of released frames: first page, then the rest of the chain
+  // Page walk of released frames
   logic walk_active_q;
   logic [PAGE_W-1:0] walk_page_q;
   logic [PAGE_W-1:0] walk_last_q;

@@ -53,7 +53,7 @@ module tg_ibm_reader
   logic [STREAM_W-1:0] issue_rr_q;
   logic [STREAM_W-1:0] out_rr_q;
 
-  // Read in flight, lands in the prefetch FIFO next cycle
+  // Read in flight
   logic issue_valid_q;
   logic [STREAM_W-1:0] issue_stream_q;
   tg_beat_t issue_beat_q;

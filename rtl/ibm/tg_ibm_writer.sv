@@ -29,7 +29,7 @@ module tg_ibm_writer
     // verilator lint_on UNUSEDSIGNAL
     output tg_fast_req_t ibm_arb_fast_req,
 
-    // Queue state seen by the fast path and the enqueue
+    // Queue state
     input logic [NUM_XPORTS-1:0] voq_busy_map,
     input logic [NUM_XPORTS-1:0] mcq_uc_map,
     input logic [NUM_XPORTS-1:0] mcq_mc_map,
@@ -146,7 +146,7 @@ module tg_ibm_writer
   assign rx_header = rx_beat_valid && rx_beat.hdr;
   assign rx_data   = rx_beat_valid && !rx_beat.hdr && cur_active_q && !cur_eop_seen_q;
 
-  // Admission: a frame of the MTU takes ceil((MTU + 16) / 256) pages
+  // Admission needs ceil((MTU + 16) / 256) pages
   assign mtu_sum   = (LEN_W + 1)'(cfg.mtu) + (LEN_W + 1)'(16 + 255);
   assign mtu_pages = NEED_W'(mtu_sum >> 8);
   if (IS_CPU) begin : g_admit_cpu
@@ -161,7 +161,7 @@ module tg_ibm_writer
   assign data_write = rx_data && cur_admitted_q && !cur_trunc_q && !page_missing;
   assign fl_pop = (rx_header && admit) || (page_needed && !page_missing);
 
-  // Fast-path request on the first result
+  // Fast-path request
   logic fwd_first;
   logic fwd_final;
   logic fast_ok;
@@ -263,7 +263,7 @@ module tg_ibm_writer
   assign decision_stomp = enq_fire && cur_first_early_q && (launched_map != '0) &&
       (final_fwd.drop || (final_fwd.port_map != cur_early_map_q));
 
-  // Writer reference ends once the frame is written and decided
+  // Writer reference release
   logic release_fire;
   logic eop_commit_now;
 
@@ -374,7 +374,7 @@ module tg_ibm_writer
         cur_enq_done_q <= 1'b1;
       end
 
-      // A header beat opens the next frame
+      // Next frame on header
       if (rx_header) begin
         cur_active_q <= 1'b1;
         cur_admitted_q <= admit;
@@ -402,7 +402,7 @@ module tg_ibm_writer
     end
   end
 
-  // Commit stage: buffer write and frame table update
+  // Buffer and frame table writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wc_valid_q <= 1'b0;

@@ -1,5 +1,5 @@
-// Receive decode: finds frames in the PCS words, realigns lane-0 starts and
-// counts length. Each valid word gives at most two beats for the output queue
+// Receive decode. We find frames in the PCS words, realign lane-0 starts and
+// count length. Each valid word gives at most two beats for the output queue
 // and one CRC operation. A frame ends at /T/, at any other control character
 // except /E/, at the MTU cut, or when the port is disabled or held in reset.
 module tg_rx_decode
@@ -17,7 +17,7 @@ module tg_rx_decode
     input logic pcs_rx_valid,
     input tg_xgmii_t pcs_rx_word,
 
-    // Header data of a start in this word
+    // Start header data
     output logic dec_start_lane8,
     input logic [DATA_W-1:0] stamp_hdr_data,
 
@@ -41,7 +41,7 @@ module tg_rx_decode
   localparam int unsigned HALF_W = DATA_W / 2;
   localparam int unsigned HALF_LANES = LANES / 2;
   localparam int unsigned POS_W = LANE_W + 1;
-  // Room a start needs: old eop, header and one more beat in flight
+  // Room a start needs (old eop, header and one more beat in flight)
   localparam int unsigned START_ROOM = 4;
 
   typedef enum logic [1:0] {
@@ -105,7 +105,7 @@ module tg_rx_decode
     end
   end
 
-  // Start characters; preamble lanes must hold no control character
+  // Start characters, with no control character in the preamble lanes
   assign start0_ok = word_ctrl[0] && (word_data[7:0] == XGMII_START) &&
       (word_ctrl[HALF_LANES-1:1] == '0);
   assign start8_ok = word_ctrl[HALF_LANES] &&
@@ -328,7 +328,7 @@ module tg_rx_decode
     end
   end
 
-  // Held upper half of a lane-0 frame; data only, no reset needed
+  // Held upper half of a lane-0 frame, data only
   always_ff @(posedge clk) begin
     if (word_in && (start_now || frame_active)) begin
       held_q <= word_data[DATA_W-1:HALF_W];

@@ -1,7 +1,7 @@
-// FCS check: running CRC-32 over the frame bytes of each word, verdict on
-// the frame's last word, statistics event per frame.
-// The word's CRC operation is registered first, so the CRC step, the
-// residue compare and the verdict write start from flops.
+// FCS check with a running CRC-32 over the frame bytes of each word, a verdict
+// on the frame's last word and a statistics event per frame. The word's CRC
+// operation is registered first, so the CRC step, the residue compare and the
+// verdict write start from flops.
 module tg_rx_fcs_check
   import tg_pkg::*;
 #(
@@ -28,7 +28,7 @@ module tg_rx_fcs_check
     output tg_rx_evt_t rx_stat_evt
 );
 
-  // Running register after a good frame and its FCS
+  // Good-frame CRC residue
   localparam logic [31:0] CRC_RESIDUE = 32'hDEBB_20E3;
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
 
@@ -118,7 +118,7 @@ module tg_rx_fcs_check
   assign fcs_patch_index = op_index_q;
   assign fcs_patch_err = op_code_err_q || op_runt_q || op_oversize_q || fcs_bad;
 
-  // One event per frame, a single reason each
+  // Frame event
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_stat_evt <= '0;

@@ -10,7 +10,7 @@ module tg_rx_mac
     input logic clk,
     input logic rst_n,
 
-    // Per-port settings: ctl acts at once, cfg is taken at SOF
+    // Per-port settings, ctl at once and cfg at SOF
     input tg_port_ctl_t ctl,
     // Only speed, MTU and RX compensation matter on the receive side
     // verilator lint_off UNUSEDSIGNAL
@@ -18,15 +18,15 @@ module tg_rx_mac
     // verilator lint_on UNUSEDSIGNAL
     input logic init_done,
 
-    // Time of the current cycle at this port
+    // Current time
     input tg_time_t time_now,
 
     // PCS receive
     input logic pcs_rx_valid,
     input tg_xgmii_t pcs_rx_word,
 
-    // Frame stream to the parser and buffer manager: a header beat
-    // (tg_hdr_t in data), then data beats; valid only, never stalled
+    // Frame stream to the parser and buffer manager, never stalled (a header
+    // beat with tg_hdr_t in data, then data beats)
     output logic rx_beat_valid,
     output tg_beat_t rx_beat,
     output logic [CYCLE_W-1:0] rx_sof_cycle,
@@ -43,7 +43,7 @@ module tg_rx_mac
   localparam int unsigned PORT_INDEX = PORT;
   // verilator lint_on UNUSEDPARAM
 
-  // MTU registered once; a frame uses the settings of the cycle before /S/
+  // MTU registered once, and a frame uses the settings of the cycle before /S/
   logic [LEN_W-1:0] cfg_mtu_q;
   logic rx_block;
 

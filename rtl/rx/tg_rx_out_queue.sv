@@ -1,4 +1,4 @@
-// Output queue of the receive MAC: two writes and one read a cycle.
+// Output queue of the receive MAC, two writes and one read a cycle.
 // An eop beat waits at the head until its FCS verdict has been written into
 // it, one cycle after the beat entered the queue.
 module tg_rx_out_queue

@@ -1,4 +1,4 @@
-// Start-of-frame stamp: time of the /S/ cycle plus the lane offset and the
+// Start-of-frame stamp, the time of the /S/ cycle plus the lane offset and the
 // port's RX compensation, for both the time of day and the free-running time.
 // The offsets and their wrap variants are registered from the settings, so
 // the stamp itself is a 16-bit add, carry-selected 32-bit adds and muxes.
@@ -22,7 +22,7 @@ module tg_rx_sof_stamp
   localparam int unsigned OFFSET_W = 33;
   localparam int unsigned SUM_W = NS_W + 2;
 
-  // Eight byte times in 2^-16 ns, rounded to nearest: 6.4 ns and 2.56 ns
+  // Eight byte times in 2^-16 ns, rounded to nearest (6.4 ns and 2.56 ns)
   localparam logic [OFFSET_W-1:0] EIGHT_BYTES_10G = 33'd419430;
   localparam logic [OFFSET_W-1:0] EIGHT_BYTES_25G = 33'd167772;
 
@@ -51,7 +51,7 @@ module tg_rx_sof_stamp
     return split;
   endfunction
 
-  // Offsets for a lane-0 and a lane-8 start
+  // Lane-0 and lane-8 offsets
   logic [OFFSET_W-1:0] eight_bytes;
   logic [OFFSET_W-1:0] comp_lane0;
   logic [OFFSET_W-1:0] comp_lane8;

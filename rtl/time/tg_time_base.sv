@@ -1,4 +1,4 @@
-// Time base: time of day (48-bit seconds, nanoseconds, 32-bit fraction) and
+// Time base with a time of day (48-bit seconds, nanoseconds, 32-bit fraction) and
 // a free-running time that is never stepped, both advanced by one increment.
 // The counters run TIME_DIST_STAGES cycles ahead, so after the distribution
 // registers every port and the status view see the time of their own cycle.
@@ -16,7 +16,7 @@ module tg_time_base
     input  logic pps_in,
     output logic pps_out,
 
-    // Time of the current cycle, one copy per port
+    // Per-port current time
     output tg_time_t port_time[NUM_XPORTS]
 );
 

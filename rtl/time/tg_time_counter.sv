@@ -1,5 +1,5 @@
 // Time-of-day and free-running counters, running LEAD cycles ahead of the
-// ports. Every cycle both add the increment; the fraction carry into the
+// ports and adding the increment every cycle. The fraction carry into the
 // nanoseconds is precomputed one cycle early, and the seconds keep their
 // neighbours (plus and minus one) ready, so no add is wider than 35 bits.
 // Step, adjust and increment changes pass two request registers and all
@@ -46,7 +46,7 @@ module tg_time_counter
     return {high, low};
   endfunction
 
-  // Request stage A: registered controls
+  // Request stage A
   logic step_a_q;
   logic [SEC_W-1:0] step_sec_a_q;
   logic [NS_W-1:0] step_ns_a_q;
@@ -96,7 +96,7 @@ module tg_time_counter
     end
   end
 
-  // Request stage B: increments in force and nanosecond deltas
+  // Request stage B
   logic step_b_q;
   logic [SEC_W-1:0] step_sec_b_q;
   logic [SEC_W-1:0] step_sec_plus_b_q;
@@ -142,7 +142,7 @@ module tg_time_counter
     end
   end
 
-  // Fractions and their carries for the next cycle
+  // Next fractions and carries
   logic [FRAC_W-1:0] frac_q;
   logic frac_carry_q;
   logic [FRAC_W-1:0] fr_frac_q;
@@ -225,7 +225,7 @@ module tg_time_counter
     end
   end
 
-  // Free-running time and cycle count, never stepped
+  // Free-running time and cycle count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fr_ns_q <= RESET_TIME.fr_ns;

@@ -1,5 +1,4 @@
-// Fixed-delay time distribution: a shared register chain, then one last
-// register per port and one for the status view.
+// Fixed-delay time distribution to the ports and the status view
 module tg_time_dist
   import tg_pkg::*;
   import tg_time_pkg::*;
@@ -38,7 +37,7 @@ module tg_time_dist
     end
   end
 
-  // Last stage, one copy a port
+  // Last stage per port
   for (genvar port = 0; port < NUM_XPORTS; port++) begin : g_port
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

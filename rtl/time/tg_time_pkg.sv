@@ -5,7 +5,7 @@ package tg_time_pkg;
 
   localparam int unsigned FULL_INCR_W = 64;
 
-  // Time of day and free-running time with their full fractions
+  // Full time
   typedef struct packed {
     logic [SEC_W-1:0] sec;
     logic [NS_W-1:0] ns;

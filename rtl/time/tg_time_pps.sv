@@ -1,6 +1,6 @@
-// 1PPS input capture and 1PPS output pulse.
-// The captured time is that of the cycle in which the input edge reached the
-// synchronizer's first flop, two cycles before the edge is seen.
+// 1PPS input capture and output pulse. The captured time is that of the cycle
+// in which the input edge reached the synchronizer's first flop, two cycles
+// before the edge is seen.
 module tg_time_pps
   import tg_pkg::*;
   import tg_time_pkg::*;
@@ -25,8 +25,8 @@ module tg_time_pps
     output logic pps_out
 );
 
-  // Input edge; the synchronizer resets high so a level that is already
-  // high at reset is not taken for an edge
+  // Input edge. The synchronizer resets high so that a level already high at
+  // reset is not taken for an edge.
   logic pps_sync;
   logic pps_sync_prev_q;
   logic pps_rise;
@@ -50,7 +50,7 @@ module tg_time_pps
 
   assign pps_rise = pps_sync && !pps_sync_prev_q;
 
-  // Time of day of the last two cycles
+  // Recent time of day
   localparam int unsigned TOD_W = SEC_W + NS_W + FRAC_W;
 
   logic [TOD_W-1:0] history_q[2];
@@ -78,7 +78,7 @@ module tg_time_pps
     end
   end
 
-  // Output pulse from the first cycle of each second
+  // Output pulse
   logic [15:0] pulse_left_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

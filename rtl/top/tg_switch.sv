@@ -1,18 +1,18 @@
-// Switching subsystem top: 32 Ethernet ports and the CPU port around a
+// Switching subsystem top, with 32 Ethernet ports and the CPU port around a
 // 33 x 33 crossbar. Each port has its own RX MAC, buffer manager and egress
-// path; the lookup, arbiter, time base and register block are shared.
+// path, while the lookup, arbiter, time base and register block are shared.
 module tg_switch
   import tg_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    // PCS receive, one word a port
+    // PCS receive
     input logic [NUM_PORTS-1:0] xgmii_rx_valid,
     input logic [NUM_PORTS-1:0][DATA_W-1:0] xgmii_rx_data,
     input logic [NUM_PORTS-1:0][LANES-1:0] xgmii_rx_ctrl,
 
-    // PCS transmit: the model takes the word in each strobe cycle
+    // PCS transmit
     input logic [NUM_PORTS-1:0] xgmii_tx_strobe,
     output logic [NUM_PORTS-1:0][DATA_W-1:0] xgmii_tx_data,
     output logic [NUM_PORTS-1:0][LANES-1:0] xgmii_tx_ctrl,
@@ -112,7 +112,7 @@ module tg_switch
   logic [WORD_CNT_W-1:0] cpu_room_words;
   tg_tx_evt_t tx_stat_evt[NUM_XPORTS];
 
-  // CPU port towards its buffer manager
+  // CPU inject to buffer manager
   logic cpu_ibm_beat_valid;
   tg_beat_t cpu_ibm_beat;
   logic [CYCLE_W-1:0] cpu_ibm_sof_cycle;
@@ -218,7 +218,7 @@ module tg_switch
   assign ibm_rx_sof_cycle[CPU_PORT] = cpu_ibm_sof_cycle;
   assign ibm_fwd[CPU_PORT] = cpu_ibm_fwd;
 
-  // Parsers, table copies and the update engine
+  // Lookup
   tg_lookup u_lookup (
       .clk(clk),
       .rst_n(core_rst_n),

@@ -1,6 +1,4 @@
-// Crossbar: NUM_XPORTS outputs, each following its connected input and
-// stream through two register stages; several outputs on one stream
-// make the multicast fan-out
+// Crossbar of two-stage outputs, several of which follow one stream for multicast
 module tg_xbar
   import tg_pkg::*;
 (

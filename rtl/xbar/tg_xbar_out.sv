@@ -1,5 +1,5 @@
 // One crossbar output. The first stage selects within groups of 16
-// inputs and filters on the connected stream; the second picks the group.
+// inputs and filters on the connected stream, and the second picks the group.
 module tg_xbar_out
   import tg_pkg::*;
 #(
@@ -18,7 +18,7 @@ module tg_xbar_out
   localparam int unsigned GROUPS = (NUM_XPORTS + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int unsigned GROUP_SEL_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
-  // Everything of an output beat but its valid bit and source
+  // Beat payload
   typedef struct packed {
     logic untag;
     logic cut;
@@ -42,7 +42,7 @@ module tg_xbar_out
   payload_t out_payload_s2;
   logic [PORT_W-1:0] src_port_s2;
 
-  // Stage 1: select within each group
+  // Stage 1 group select
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       group_valid[g]   = 1'b0;
@@ -94,7 +94,7 @@ module tg_xbar_out
     end
   end
 
-  // Stage 2: select the group
+  // Stage 2 final select
   always_comb begin
     out_valid   = 1'b0;
     out_payload = group_payload_s1[0];
