@@ -1,0 +1,112 @@
+"""Reader of the testbench's run log."""
+
+
+class TxFrame:
+    END_NAMES = ("clean", "error-term", "error-idle", "broken")
+
+    def __init__(self, port, cycle, lane, gap, end, preamble_ok, data):
+        self.port = port
+        self.cycle = cycle
+        self.lane = lane
+        self.gap = gap
+        self.end = end
+        self.preamble_ok = preamble_ok
+        self.data = data
+
+    @property
+    def error(self):
+        return self.end in (1, 2)
+
+    @property
+    def broken(self):
+        return self.end == 3
+
+
+class RunLog:
+    def __init__(self, path):
+        self.rx = {}
+        self.rx_end = {}
+        self.tx = []
+        self.violations = []
+        self.cpu_beats = []
+        self.injects = {}
+        self.inject_aborts = []
+        self.writes = []
+        self.reads = []
+        self.polls = []
+        self.aborts = []
+        self.resets = []
+        self.epochs = {0: None}
+        self.end = None
+        self.timeout = None
+        self.unparsed = []
+        with open(path) as handle:
+            for line in handle:
+                self.parse(line.split())
+
+    def parse(self, fields):
+        if not fields:
+            return
+        kind, values = fields[0], fields[1:]
+        if kind == "rx":
+            ident, port, cycle, lane = map(int, values)
+            self.rx[ident] = (port, cycle, lane)
+        elif kind == "rxend":
+            self.rx_end[int(values[0])] = int(values[1])
+        elif kind == "tx":
+            port, cycle, lane, gap, end, preamble_ok, length = map(int, values[:7])
+            data = bytes.fromhex(values[7]) if length else b""
+            self.tx.append(TxFrame(port, cycle, lane, gap, end, preamble_ok, data))
+        elif kind == "txviol":
+            self.violations.append(("tx", values))
+        elif kind == "violation":
+            self.violations.append(("bus", values))
+        elif kind == "cpu":
+            self.cpu_beats.append((int(values[0]), int(values[1], 16), int(values[2], 16),
+                                   int(values[3])))
+        elif kind == "inj":
+            self.injects[int(values[0])] = int(values[1])
+        elif kind == "injabort":
+            self.inject_aborts.append(int(values[0]))
+        elif kind == "wr":
+            issue, done = int(values[0]), int(values[1])
+            self.writes.append((issue, done, int(values[2], 16), int(values[3], 16),
+                                int(values[4])))
+        elif kind == "rd":
+            issue, done = int(values[0]), int(values[1])
+            self.reads.append((issue, done, int(values[2], 16), int(values[3], 16), int(values[4])))
+        elif kind == "poll":
+            issue, done = int(values[0]), int(values[1])
+            self.polls.append((issue, done, int(values[2], 16), int(values[3], 16), int(values[4]),
+                               int(values[5])))
+        elif kind == "bustimeout":
+            self.violations.append(("bus timeout", values))
+        elif kind == "abort":
+            self.aborts.append((int(values[0]), int(values[1], 16)))
+        elif kind == "reset":
+            self.resets.append((int(values[0]), int(values[1])))
+        elif kind == "go":
+            self.epochs[int(values[0])] = int(values[1])
+        elif kind == "end":
+            self.end = int(values[0])
+        elif kind == "timeout":
+            self.timeout = int(values[0])
+        elif kind == "trace":
+            pass
+        elif kind == "stimulus_done":
+            self.stimulus_done = int(values[0])
+        else:
+            self.unparsed.append(" ".join(fields))
+
+    def cpu_frames(self):
+        """Group CPU stream beats into (first cycle, [beats]) per tlast."""
+        frames = []
+        current = []
+        for beat in self.cpu_beats:
+            current.append(beat)
+            if beat[3]:
+                frames.append(current)
+                current = []
+        if current:
+            frames.append(current)
+        return frames

@@ -1,0 +1,373 @@
+"""Transaction-level model of the switch: settings, tables, forwarding and egress copies."""
+
+import math
+
+from . import ethernet as eth
+from . import registers as reg
+from . import timebase as tb
+
+IDLE_MARGIN = 8
+NEAR_REQUEST = 5
+PAGES = 64
+PAGE_BYTES = 256
+HEADER_BYTES = 16
+
+
+def pages(length):
+    return -(-(length + HEADER_BYTES) // PAGE_BYTES)
+
+
+class PortSettings:
+    def __init__(self, values=None):
+        self.values = dict(values or reg.PORT_RESET)
+
+    @property
+    def speed(self):
+        return self.values[reg.PORT_CFG] & 1
+
+    @property
+    def cut(self):
+        return (self.values[reg.PORT_CFG] >> 1) & 1
+
+    @property
+    def trailer(self):
+        return (self.values[reg.PORT_CFG] >> 2) & 3
+
+    @property
+    def ptp(self):
+        return (self.values[reg.PORT_CFG] >> 4) & 1
+
+    @property
+    def mtu(self):
+        return self.values[reg.PORT_MTU]
+
+    @property
+    def vid(self):
+        return self.values[reg.PORT_VID]
+
+    @property
+    def rx_comp(self):
+        return self.values[reg.PORT_RX_COMP]
+
+    @property
+    def tx_comp(self):
+        return self.values[reg.PORT_TX_COMP]
+
+
+class Copy:
+    """One expected egress copy; its bytes are rendered once the departure is known."""
+
+    def __init__(self, **fields):
+        self.fixed_cycle = None
+        self.stomp = False
+        self.must = True
+        self.loose = False
+        self.cut_ok = False
+        self.store_after = None
+        self.__dict__.update(fields)
+
+    def render(self, timebase, departure, lane8):
+        body = self.body
+        if self.ptp and eth.Parsed(body).ptp_event:
+            _, departure_fr = tb.port_stamp(timebase, departure, lane8, self.egress_speed,
+                                            self.tx_comp)
+            _, sof_fr = tb.port_stamp(timebase, self.sof_cycle, self.sof_lane8,
+                                      self.ingress_speed, self.rx_comp)
+            residence = (departure_fr - sof_fr) & tb.FR_MASK
+            body = eth.correct_ptp(body, residence)
+        if self.trailer:
+            tod, _ = tb.port_stamp(timebase, self.sof_cycle, self.sof_lane8,
+                                   self.ingress_speed, self.rx_comp)
+            stamp = tb.split_units(tod)
+            extra = eth.trailer(stamp, self.device_id, self.ingress)
+            body = body + (self.orig_fcs if self.trailer == 1 else b"") + extra
+        return eth.stomp(body) if self.stomp else eth.with_fcs(body)
+
+    def uses_time(self):
+        return bool(self.trailer) or (bool(self.ptp) and eth.Parsed(self.body).ptp_event)
+
+
+class CpuCopy:
+    def __init__(self, **fields):
+        self.must = True
+        self.__dict__.update(fields)
+
+    def header(self, timebase):
+        tod, _ = tb.port_stamp(timebase, self.sof_cycle, self.sof_lane8, self.ingress_speed,
+                               self.rx_comp)
+        seconds, nanoseconds, fraction = tb.split_units(tod)
+        value = self.reason | (self.ingress << 8) | (self.vid << 16) | (len(self.body) << 32)
+        # Stamp fields from bit 48 up, in the order the header lists them
+        value |= ((fraction << 64) | (nanoseconds << 32) | (seconds & 0xFFFFFFFF)) << 48
+        return value
+
+
+class Switch:
+    def __init__(self, num_ports, tx_phase=None):
+        self.num_ports = num_ports
+        self.cpu = num_ports
+        self.tx_phase = tx_phase or {port: 0 for port in range(num_ports)}
+        self.reset()
+
+    # State
+    def reset(self):
+        ports = range(self.num_ports + 1)
+        self.globals = dict(reg.GLOBAL_RESET)
+        self.staging = {address: 0 for address in reg.STAGING}
+        self.shadow = {port: dict(reg.PORT_RESET) for port in ports}
+        self.active = {port: PortSettings() for port in ports}
+        self.unicast = {}
+        self.multicast = {}
+        everyone = (1 << (self.num_ports + 1)) - 1
+        self.vlans = {1: (everyone, (1 << self.num_ports) - 1)}
+        self.egress_free = {port: -10**9 for port in ports}
+        self.egress_last_request = {port: -10**9 for port in ports}
+        self.queued_until = {}
+        self.held = {port: [] for port in ports}
+        self.multicast_head = {port: -10**9 for port in ports}
+        self.table_status = []
+
+    @property
+    def device_id(self):
+        return self.globals[reg.DEVICE_ID] & 0xFF
+
+    def forward_bit(self, bit):
+        return (self.globals[reg.FORWARD_CTRL] >> bit) & 1
+
+    @property
+    def ptp_mode(self):
+        return (self.globals[reg.FORWARD_CTRL] >> 6) & 3
+
+    # Register bus
+    def write(self, address, data):
+        if address in reg.GLOBAL_MASK:
+            self.globals[address] = data & reg.GLOBAL_MASK[address]
+        elif address in reg.STAGING:
+            self.staging[address] = data & reg.STAGING_MASK[address]
+        elif address == reg.COMMIT and data & 1:
+            for port, values in self.shadow.items():
+                self.active[port] = PortSettings(values)
+        elif address == reg.TBL_CMD:
+            self.table_command(data & 0xF, (data >> 4) & 3)
+        elif reg.PORT_BASE <= address < reg.PORT_BASE + (self.num_ports + 1) * reg.PORT_STRIDE:
+            port, offset = divmod(address - reg.PORT_BASE, reg.PORT_STRIDE)
+            if offset in reg.PORT_MASK:
+                self.shadow[port][offset] = data & reg.PORT_MASK[offset]
+                if offset == reg.PORT_CTRL:
+                    self.active[port].values[offset] = self.shadow[port][offset]
+
+    def expected_read(self, address):
+        """(value, mask of the bits the specification fixes, response)."""
+        if not reg.mapped(address, self.num_ports):
+            return 0, 0, reg.RESP_SLVERR
+        if address == reg.VERSION:
+            return reg.VERSION_ID, 0xFFFFFFFF, reg.RESP_OKAY
+        if address in reg.GLOBAL_MASK:
+            return self.globals[address], reg.GLOBAL_MASK[address], reg.RESP_OKAY
+        if address in (reg.TBL_VID, reg.TBL_KEY_LO, reg.TBL_KEY_HI, reg.TBL_MAP_LO,
+                       reg.TBL_MAP_HI, reg.TBL_UNTAG_LO, reg.TBL_UNTAG_HI, reg.TBL_PORT):
+            return self.staging[address], reg.STAGING_MASK[address], reg.RESP_OKAY
+        if reg.PORT_BASE <= address < reg.CNT_BASE:
+            port, offset = divmod(address - reg.PORT_BASE, reg.PORT_STRIDE)
+            if offset in reg.PORT_MASK:
+                return self.shadow[port][offset], reg.PORT_MASK[offset], reg.RESP_OKAY
+        return 0, 0, reg.RESP_OKAY
+
+    def table_command(self, op, table):
+        vid = self.staging[reg.TBL_VID]
+        key = self.staging[reg.TBL_KEY_LO] | (self.staging[reg.TBL_KEY_HI] << 32)
+        port_map = self.staging[reg.TBL_MAP_LO] | (self.staging[reg.TBL_MAP_HI] << 32)
+        untag = self.staging[reg.TBL_UNTAG_LO] | (self.staging[reg.TBL_UNTAG_HI] << 32)
+        if op == reg.TBL_OP_INSERT and table == reg.TBL_UC:
+            self.unicast[(vid, key.to_bytes(6, "big"))] = self.staging[reg.TBL_PORT]
+        elif op == reg.TBL_OP_INSERT and table == reg.TBL_MC:
+            self.multicast[(vid, key & 0xFFFFFFFF)] = port_map
+        elif op == reg.TBL_OP_DELETE and table == reg.TBL_UC:
+            self.unicast.pop((vid, key.to_bytes(6, "big")), None)
+        elif op == reg.TBL_OP_DELETE and table == reg.TBL_MC:
+            self.multicast.pop((vid, key & 0xFFFFFFFF), None)
+        elif op == reg.TBL_OP_VLAN_WRITE:
+            self.vlans[vid] = (port_map, untag)
+
+    # Forwarding
+    def forward(self, ingress, frame):
+        """Port map, untag map, CPU reason, VID and class of a frame from an Ethernet port."""
+        parsed = eth.Parsed(frame)
+        settings = self.active[ingress]
+        vid = parsed.vid if parsed.tagged and parsed.vid else settings.vid
+        members, untag = self.vlans.get(vid, (0, 0))
+        cpu_bit = 1 << self.cpu
+        decision = {"vid": vid, "untag": untag, "reason": reg.CPU_REASON_NONE,
+                    "mc_class": parsed.multicast, "drop": None, "map": 0}
+        if not (members >> ingress) & 1:
+            decision["drop"] = "vlan"
+            return decision
+        # A flood reaches every member, the CPU included when it is one
+        flood = members
+        if parsed.broadcast:
+            port_map = flood
+            decision["reason"] = reg.CPU_REASON_BCAST
+            if self.forward_bit(4):
+                port_map |= cpu_bit
+        elif parsed.multicast:
+            hit = None
+            if parsed.ipv4_multicast:
+                hit = self.multicast.get((vid, parsed.ip_dst))
+            if hit is not None:
+                port_map = hit
+                if hit & cpu_bit:
+                    decision["reason"] = reg.CPU_REASON_TABLE
+            else:
+                port_map = flood if self.forward_bit(2) else 0
+                decision["reason"] = reg.CPU_REASON_MC_MISS
+                if self.forward_bit(3):
+                    port_map |= cpu_bit
+        else:
+            hit = self.unicast.get((vid, parsed.da))
+            if hit is not None:
+                port_map = 1 << hit
+                if hit == self.cpu:
+                    decision["reason"] = reg.CPU_REASON_TABLE
+            else:
+                port_map = flood if self.forward_bit(0) else 0
+                decision["reason"] = reg.CPU_REASON_UC_MISS
+                if self.forward_bit(1):
+                    port_map |= cpu_bit
+        port_map &= members
+        port_map &= ~(1 << ingress)
+        if parsed.igmp and self.forward_bit(5):
+            port_map = cpu_bit
+            decision["reason"] = reg.CPU_REASON_IGMP
+        if parsed.ptp_event and self.ptp_mode == 1:
+            port_map |= cpu_bit
+            decision["reason"] = reg.CPU_REASON_PTP
+        elif parsed.ptp_event and self.ptp_mode == 2:
+            port_map = cpu_bit
+            decision["reason"] = reg.CPU_REASON_PTP
+        if not port_map & cpu_bit:
+            decision["reason"] = reg.CPU_REASON_NONE
+        decision["map"] = port_map
+        return decision
+
+    def verdict(self, ingress, frame, code_error):
+        """RX verdict and the bytes the egress sees before its own FCS."""
+        mtu = self.active[ingress].mtu
+        if len(frame) > mtu:
+            return "oversize", frame[:mtu - 4], frame[mtu - 4:mtu]
+        if code_error >= 0:
+            return "code", frame[:-4], frame[-4:]
+        if len(frame) < eth.FRAME_MIN:
+            return "runt", frame[:-4], frame[-4:]
+        if not eth.fcs_ok(frame):
+            return "fcs", frame[:-4], frame[-4:]
+        return None, frame[:-4], frame[-4:]
+
+    def edit_body(self, body, tagged, untag_bit):
+        if tagged and untag_bit:
+            return eth.pad(eth.untag(body))
+        return bytes(body)
+
+    # Frames from Ethernet ports
+    def receive(self, record, sof, lane8, eof):
+        ingress = record["port"]
+        frame = bytes.fromhex(record["data"])
+        settings = self.active[ingress]
+        decision = self.forward(ingress, frame)
+        error, body, orig_fcs = self.verdict(ingress, frame, record["code_error"])
+        parsed = eth.Parsed(frame)
+        result = {"decision": decision, "error": error, "copies": [], "cpu": None}
+        if decision["drop"] or not self.active[ingress].values[reg.PORT_CTRL] & 1:
+            return result
+        in_speed = settings.speed
+
+        # Admission reserves an MTU-sized frame; while stored frames may still fill the
+        # buffer, the model cannot tell whether this one is admitted
+        self.held[ingress] = [(until, count) for until, count in self.held[ingress] if until > sof]
+        in_use = sum(count for _, count in self.held[ingress])
+        crowded = in_use + pages(settings.mtu) > PAGES
+        last_departure = eof
+
+        early_blocked = in_speed == tb.SPEED_10G and frame[:5] == b"\x01\x00\x5e\x00\x00"
+
+        for egress in range(self.num_ports):
+            if not (decision["map"] >> egress) & 1:
+                continue
+            out = self.active[egress]
+            edited = self.edit_body(body, parsed.tagged, (decision["untag"] >> egress) & 1)
+            copy = Copy(frame_id=record["id"], ingress=ingress, egress=egress,
+                        mc_class=decision["mc_class"], body=edited, orig_fcs=orig_fcs,
+                        trailer=out.trailer, ptp=out.ptp, tx_comp=out.tx_comp,
+                        egress_speed=out.speed, ingress_speed=in_speed, rx_comp=settings.rx_comp,
+                        sof_cycle=sof, sof_lane8=lane8, device_id=self.device_id,
+                        must=record.get("must", True))
+            queue_key = (ingress, egress, decision["mc_class"])
+            idle = (self.egress_free[egress] + IDLE_MARGIN <= sof
+                    and self.egress_last_request[egress] + NEAR_REQUEST <= sof
+                    and self.queued_until.get(queue_key, -10**9) + IDLE_MARGIN <= sof)
+            fast = settings.cut and out.speed == in_speed and idle and not early_blocked
+            if fast:
+                copy.fixed_cycle = tb.first_strobe(sof + tb.L_LAUNCH[in_speed], out.speed,
+                                                   self.tx_phase[egress])
+                start = copy.fixed_cycle
+            else:
+                stored = not settings.cut or out.speed > in_speed
+                if stored:
+                    copy.store_after = eof
+                start = max(self.egress_free[egress] + 1,
+                            eof + 4 if stored else sof + tb.L_LAUNCH[in_speed])
+                if decision["mc_class"]:
+                    # The multicast queue serves its frames in order, one head at a time
+                    start = max(start, self.multicast_head[ingress])
+                    self.multicast_head[ingress] = start
+                self.queued_until[queue_key] = start
+            if error:
+                copy.stomp = True
+                if copy.store_after is not None:
+                    # A stored copy of a bad frame is dropped, never sent
+                    self.egress_free[egress] = max(self.egress_free[egress], sof)
+                    continue
+                if not fast:
+                    copy.must = False
+            if error == "oversize" or error == "code":
+                copy.loose = True
+            if crowded and not fast:
+                copy.must = False
+            wire = 8 + len(edited) + 4 + 12 + (16 if out.trailer else 0)
+            duration = math.ceil(wire / tb.bytes_per_cycle(out.speed))
+            self.egress_free[egress] = start + duration + (0 if fast else 16)
+            last_departure = max(last_departure, start + duration)
+            self.egress_last_request[egress] = sof
+            result["copies"].append(copy)
+
+        self.held[ingress].append((last_departure + 16, pages(len(frame))))
+
+        if (decision["map"] >> self.cpu) & 1 and not error:
+            result["cpu"] = CpuCopy(frame_id=record["id"], ingress=ingress,
+                                    reason=decision["reason"], vid=decision["vid"],
+                                    body=bytes(body), sof_cycle=sof, sof_lane8=lane8,
+                                    ingress_speed=in_speed, rx_comp=settings.rx_comp,
+                                    mc_class=decision["mc_class"],
+                                    must=record.get("cpu_must", True))
+        return result
+
+    # Frames from the CPU
+    def inject(self, record, accept):
+        body = bytes.fromhex(record["body"])
+        parsed = eth.Parsed(body)
+        result = {"copies": []}
+        for egress in range(self.num_ports):
+            if not (record["map"] >> egress) & 1:
+                continue
+            out = self.active[egress]
+            copy = Copy(frame_id=record["id"], ingress=self.cpu, egress=egress,
+                        mc_class=parsed.multicast, body=body,
+                        orig_fcs=eth.fcs(body), trailer=out.trailer, ptp=out.ptp,
+                        tx_comp=out.tx_comp, egress_speed=out.speed,
+                        ingress_speed=tb.SPEED_25G, rx_comp=0, sof_cycle=accept,
+                        sof_lane8=False, device_id=self.device_id,
+                        must=record.get("must", True))
+            copy.store_after = accept
+            self.egress_free[egress] = max(self.egress_free[egress], accept) + 400
+            self.egress_last_request[egress] = accept
+            result["copies"].append(copy)
+        return result

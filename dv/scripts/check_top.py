@@ -1,0 +1,463 @@
+#!/usr/bin/env python3
+"""Compares a top-level run with the reference model and decodes its egress with tshark."""
+
+import argparse
+import contextlib
+import io
+import json
+import os
+import struct
+import subprocess
+import sys
+import zlib
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from model import ethernet as eth  # noqa: E402
+from model import registers as reg  # noqa: E402
+from model.expected import Expected  # noqa: E402
+from model.runlog import RunLog  # noqa: E402
+
+LATENCY_LIMIT = 16
+DEFICIT_MAX = 7
+ORIGIN_WINDOW = range(-8, 9)
+MAX_REPORTED = 25
+
+
+class Tally:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+        self.reported = 0
+        self.groups = {}
+
+    def check(self, group, ok, message=""):
+        passed, failed = self.groups.get(group, (0, 0))
+        if ok:
+            self.passed += 1
+            self.groups[group] = (passed + 1, failed)
+            return True
+        self.failed += 1
+        self.groups[group] = (passed, failed + 1)
+        if self.reported < MAX_REPORTED:
+            print(f"FAIL [{group}] {message}")
+        self.reported += 1
+        return False
+
+
+def first_difference(expected, seen):
+    for index, (left, right) in enumerate(zip(expected, seen)):
+        if left != right:
+            return index
+    return min(len(expected), len(seen))
+
+
+class FrameMatcher:
+    """Matches captures on each egress to the model's copies, in order per ingress and class."""
+
+    def __init__(self, expected, log, delta):
+        self.expected = expected
+        self.log = log
+        self.delta = delta
+        self.queues = {}
+        for copy in expected.copies:
+            self.queues.setdefault(copy.egress, {}).setdefault(
+                (copy.ingress, copy.mc_class), []).append(copy)
+        self.pointers = {(port, key): 0 for port, keys in self.queues.items() for key in keys}
+        self.matched = []
+        self.unexpected = []
+        self.casualties = []
+        self.broken = []
+        self.dropped = []
+        self.skipped = []
+
+    def render(self, copy, frame):
+        timebase = self.expected.timebase(copy.sof_cycle, self.delta)
+        return copy.render(timebase, frame.cycle, frame.lane == 8)
+
+    def fits(self, copy, frame):
+        expected = self.render(copy, frame)
+        if frame.data == expected and frame.error == copy.stomp:
+            return True
+        end = frame.cycle + len(frame.data) // 4 + 8
+        if (copy.cut_ok and (frame.error or frame.broken)
+                and self.expected.touches_reset({frame.port, copy.ingress}, frame.cycle, end)):
+            # A reset may end the frame anywhere, with or without an FCS
+            return expected.startswith(frame.data) or expected.startswith(frame.data[:-4])
+        if copy.loose and frame.error and len(frame.data) >= 4:
+            # A code error or reset may replace one byte or cut the frame short
+            body = frame.data[:-4]
+            if len(body) > len(expected) - 4 or eth.stomp(body) != frame.data:
+                return False
+            differences = sum(1 for left, right in zip(body, expected) if left != right)
+            return differences <= 1
+        return False
+
+    def run(self):
+        for frame in self.log.tx:
+            if frame.broken:
+                if self.expected.in_reset_window(frame.port, frame.cycle):
+                    self.casualties.append(frame)
+                else:
+                    self.broken.append(frame)
+                continue
+            found = None
+            for key, queue in self.queues.get(frame.port, {}).items():
+                pointer = self.pointers[(frame.port, key)]
+                for index in range(pointer, len(queue)):
+                    if self.fits(queue[index], frame):
+                        found = (key, index)
+                        break
+                    if queue[index].must:
+                        break
+                if found:
+                    break
+            if not found:
+                # Look past required copies too, so one loss does not hide every later match
+                for key, queue in self.queues.get(frame.port, {}).items():
+                    for index in range(self.pointers[(frame.port, key)], len(queue)):
+                        if self.fits(queue[index], frame):
+                            found = (key, index)
+                            break
+                    if found:
+                        break
+                if found:
+                    key, index = found
+                    queue = self.queues[frame.port][key]
+                    start = self.pointers[(frame.port, key)]
+                    self.skipped.extend(copy for copy in queue[start:index] if copy.must)
+            if not found:
+                if self.expected.in_reset_window(frame.port, frame.cycle):
+                    self.casualties.append(frame)
+                else:
+                    self.unexpected.append(frame)
+                continue
+            key, index = found
+            queue = self.queues[frame.port][key]
+            start = self.pointers[(frame.port, key)]
+            self.dropped.extend(copy for copy in queue[start:index] if not copy.must)
+            self.pointers[(frame.port, key)] = index + 1
+            self.matched.append((queue[index], frame))
+        self.missing = []
+        for port, keys in self.queues.items():
+            for key, queue in keys.items():
+                for copy in queue[self.pointers[(port, key)]:]:
+                    (self.missing if copy.must else self.dropped).append(copy)
+
+    def closest(self, frame):
+        """Best guess at what an unexpected capture was meant to be, for the report."""
+        best = (-1, None, b"")
+        for copy in self.expected.copies:
+            if copy.egress != frame.port:
+                continue
+            expected = self.render(copy, frame)
+            same = first_difference(expected, frame.data)
+            if same > best[0]:
+                best = (same, copy, expected)
+        return best
+
+
+def stamp_dependent(expected):
+    return any(copy.uses_time() for copy in expected.copies)
+
+
+def choose_origin(expected, log):
+    if not stamp_dependent(expected) and not expected.cpu_copies:
+        return 0, None
+    scores = []
+    for delta in ORIGIN_WINDOW:
+        timed = 0
+        if stamp_dependent(expected):
+            matcher = FrameMatcher(expected, log, delta)
+            matcher.run()
+            timed = sum(1 for copy, _ in matcher.matched if copy.uses_time())
+        with contextlib.redirect_stdout(io.StringIO()):
+            timed += check_cpu(Tally(), expected, log, delta)
+        scores.append((timed, -abs(delta), delta))
+    scores.sort(reverse=True)
+    return scores[0][2], scores[0][0]
+
+
+def check_frames(tally, expected, log, delta):
+    matcher = FrameMatcher(expected, log, delta)
+    matcher.run()
+    latencies = []
+    for copy, frame in matcher.matched:
+        tally.check("bytes", True)
+        tally.check("preamble", frame.preamble_ok, f"port {frame.port} cycle {frame.cycle}")
+        if copy.fixed_cycle is not None:
+            tally.check("departure", frame.cycle == copy.fixed_cycle,
+                        f"frame {copy.frame_id} {copy.ingress}->{copy.egress}: /S/ taken at "
+                        f"{frame.cycle}, expected {copy.fixed_cycle} (SOF {copy.sof_cycle})")
+            latency = frame.cycle - copy.sof_cycle
+            latencies.append(latency)
+            tally.check("latency", latency <= LATENCY_LIMIT,
+                        f"frame {copy.frame_id} {copy.ingress}->{copy.egress}: "
+                        f"latency {latency} cycles")
+        if copy.store_after is not None and copy.ingress < expected.num_ports:
+            tally.check("store-and-forward", frame.cycle > copy.store_after,
+                        f"frame {copy.frame_id} {copy.ingress}->{copy.egress} left at "
+                        f"{frame.cycle} before its end at {copy.store_after}")
+    for frame in matcher.unexpected:
+        same, copy, wanted = matcher.closest(frame)
+        detail = "no candidate"
+        if copy is not None:
+            detail = (f"nearest frame {copy.frame_id} from port {copy.ingress}, first difference "
+                      f"at byte {same}, length {len(frame.data)} vs {len(wanted)}, "
+                      f"error {frame.error} vs {copy.stomp}")
+        tally.check("bytes", False, f"unexpected or mismatched frame on port {frame.port} at "
+                    f"cycle {frame.cycle}: {detail}")
+    for copy in matcher.skipped:
+        tally.check("order", False, f"frame {copy.frame_id} from port {copy.ingress} to port "
+                    f"{copy.egress} missing or out of order")
+    for copy in matcher.missing:
+        tally.check("delivery", False, f"frame {copy.frame_id} from port {copy.ingress} never "
+                    f"left port {copy.egress}")
+    for frame in matcher.broken:
+        tally.check("framing", False, f"port {frame.port} frame at {frame.cycle} cut or broken "
+                    "outside any reset")
+    return matcher, latencies
+
+
+def check_wire(tally, expected, log):
+    deficits = {}
+    for frame in log.tx:
+        if frame.broken:
+            continue
+        end = frame.cycle + len(frame.data) // 4 + 8
+        if frame.error and expected.touches_reset({frame.port}, frame.cycle, end):
+            # A frame cut by its own port's reset has no FCS to check
+            continue
+        body, tail = frame.data[:-4], frame.data[-4:]
+        crc = struct.pack("<I", zlib.crc32(body) & 0xFFFFFFFF)
+        wanted = bytes(b ^ 0xFF for b in crc) if frame.error else crc
+        tally.check("zlib-fcs", tail == wanted, f"port {frame.port} cycle {frame.cycle} FCS "
+                    f"{tail.hex()} error {frame.error}")
+        if frame.gap < 10**4:
+            deficit = max(0, deficits.get(frame.port, 0) + 12 - frame.gap)
+            deficits[frame.port] = deficit
+            tally.check("gap", deficit <= DEFICIT_MAX, f"port {frame.port} cycle {frame.cycle} "
+                        f"gap {frame.gap} bytes, idle deficit {deficit}")
+    for kind, values in log.violations:
+        tally.check("protocol", False, f"{kind} violation {' '.join(values)}")
+
+
+def check_cpu(tally, expected, log, delta):
+    queues = {}
+    for copy in expected.cpu_copies:
+        queues.setdefault((copy.ingress, copy.mc_class), []).append(copy)
+    pointers = {key: 0 for key in queues}
+    delivered = 0
+    for beats in log.cpu_frames():
+        first = beats[0][1]
+        if len(beats) == 1 and first >> 127:
+            tally.check("cpu-event", True)
+            continue
+        data = b""
+        for _, tdata, keep, _ in beats[1:]:
+            raw = tdata.to_bytes(16, "little")
+            data += bytes(raw[lane] for lane in range(16) if (keep >> lane) & 1)
+        found = None
+        for key, queue in queues.items():
+            for index in range(pointers[key], len(queue)):
+                copy = queue[index]
+                header = copy.header(expected.timebase(copy.sof_cycle, delta))
+                if copy.body == data and header == first:
+                    found = (key, index)
+                    break
+                if copy.must:
+                    break
+            if found:
+                break
+        if not found:
+            tally.check("cpu", False, f"CPU frame at cycle {beats[0][0]} unexpected: header "
+                        f"{first:032x}, {len(data)} bytes")
+            continue
+        pointers[found[0]] = found[1] + 1
+        delivered += 1
+        tally.check("cpu", True)
+    for key, queue in queues.items():
+        for copy in queue[pointers[key]:]:
+            if copy.must:
+                tally.check("cpu", False, f"frame {copy.frame_id} from port {copy.ingress} never "
+                            "reached the CPU")
+    return delivered
+
+
+def check_bus(tally, expected, log, scenario):
+    for issue, address, data, response, value, mask, expected_response in expected.read_checks:
+        group = "register" if mask or expected_response else "register-resp"
+        tally.check(group, response == expected_response and (data & mask) == (value & mask),
+                    f"read {address:04x} at cycle {issue}: {data:08x} resp {response}, expected "
+                    f"{value:08x} mask {mask:08x} resp {expected_response}")
+    for issue, done, address, data, response in log.writes:
+        wanted = reg.RESP_OKAY if reg.mapped(address, expected.num_ports) else reg.RESP_SLVERR
+        tally.check("register", response == wanted, f"write {address:04x} at {issue} resp "
+                    f"{response}")
+    for issue, done, address, data, response, matched in log.polls:
+        tally.check("poll", matched == 1, f"poll of {address:04x} from {issue} gave up, last "
+                    f"{data:08x}")
+        if address == reg.TBL_STATUS and matched:
+            tally.check("table", (data >> 2) & 7 == 0, f"table command status {(data >> 2) & 7}")
+    for ident in list(expected.frames) + list(expected.injects):
+        tally.check("stimulus", ident in log.rx or ident in log.injects,
+                    f"frame {ident} was never sent by the testbench")
+
+
+COUNTED_ERRORS = {"fcs": "drop_fcs", "runt": "drop_runt", "code": "drop_code",
+                  "oversize": "drop_oversize"}
+
+
+def check_counters(tally, expected, log):
+    """Counters read after the traffic: RX counts from the model, TX counts from the wire."""
+    reads = [read for read in log.reads if reg.CNT_BASE <= read[2] < reg.CNT_BASE + 0x4000]
+    for low, high in zip(reads[0::2], reads[1::2]):
+        issue, _, address, low_value, _ = low
+        if high[2] != address + 4:
+            tally.check("counter", False, f"counter read pair broken at {address:04x}")
+            continue
+        port, offset = divmod(address - reg.CNT_BASE, reg.CNT_STRIDE)
+        name = reg.COUNTERS[offset // 8]
+        value = low_value | (high[3] << 32)
+        wanted = None
+        if name == "rx_frames" or name in COUNTED_ERRORS.values():
+            wanted = 0
+            for ident, (rx_port, sof, _) in log.rx.items():
+                if rx_port != port or log.rx_end.get(ident, issue) >= issue:
+                    continue
+                error = expected.results.get(ident, {}).get("error")
+                if name == "rx_frames" or COUNTED_ERRORS.get(error) == name:
+                    wanted += 1
+        elif name in ("tx_frames", "tx_stomped"):
+            wanted = sum(1 for frame in log.tx if frame.port == port and frame.cycle < issue
+                         and (name == "tx_frames" or frame.error))
+        if wanted is None:
+            continue
+        tally.check("counter", value == wanted, f"port {port} {name} reads {value}, expected "
+                    f"{wanted}")
+
+
+def write_pcap(path, frames):
+    with open(path, "wb") as handle:
+        handle.write(struct.pack("<IHHiIII", 0xA1B2C3D4, 2, 4, 0, 0, 65535, 1))
+        for index, frame in enumerate(frames):
+            handle.write(struct.pack("<IIII", index, frame.cycle % 1000000, len(frame.data),
+                                     len(frame.data)))
+            handle.write(frame.data)
+
+
+def check_tshark(tally, matcher, folder):
+    frames = [frame for _, frame in matcher.matched]
+    if not frames:
+        return
+    path = os.path.join(folder, "egress.pcap")
+    write_pcap(path, frames)
+    command = ["tshark", "-r", path, "-o", "eth.fcs:Always", "-o", "eth.check_fcs:TRUE",
+               "-o", "udp.check_checksum:TRUE", "-T", "fields", "-E", "separator=;",
+               "-e", "frame.number", "-e", "eth.fcs.status", "-e", "udp.checksum.status",
+               "-e", "ptp.v2.correction.ns", "-e", "ptp.v2.correction.subns",
+               "-e", "ptp.v2.messagetype"]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=600)
+    except (OSError, subprocess.TimeoutExpired) as error:
+        tally.check("tshark", False, f"tshark did not run: {error}")
+        return
+    rows = [line.split(";") for line in result.stdout.splitlines() if line.strip()]
+    tally.check("tshark", result.returncode == 0 and len(rows) == len(frames),
+                f"tshark exit {result.returncode}, {len(rows)} rows for {len(frames)} frames: "
+                f"{result.stderr[:200]}")
+    for row, (copy, frame) in zip(rows, matcher.matched):
+        if len(row) < 6:
+            tally.check("tshark", False, f"short tshark row {row}")
+            continue
+        fcs_status = row[1]
+        tally.check("tshark-fcs", fcs_status == ("0" if frame.error else "1"),
+                    f"frame {copy.frame_id} on port {frame.port}: eth.fcs.status {fcs_status}")
+        if frame.error:
+            continue
+        parsed = eth.Parsed(frame.data)
+        if parsed.udp_offset is not None:
+            stored = struct.unpack_from(">H", frame.data, parsed.udp_offset + 6)[0]
+            if stored:
+                tally.check("tshark-udp", row[2] == "1", f"frame {copy.frame_id} on port "
+                            f"{frame.port}: udp.checksum.status {row[2]!r}")
+        if row[3] and parsed.ptp_offset is not None:
+            field = parsed.ptp_offset + 8
+            value = struct.unpack_from(">q", frame.data, field)[0]
+            decoded = int(row[3])
+            tally.check("tshark-ptp", decoded == value >> 16,
+                        f"frame {copy.frame_id}: correctionField ns {decoded} vs {value >> 16}")
+
+
+def check_udp(tally, matcher):
+    for copy, frame in matcher.matched:
+        if frame.error:
+            continue
+        parsed = eth.Parsed(frame.data)
+        if parsed.udp_offset is None:
+            continue
+        stored = struct.unpack_from(">H", frame.data, parsed.udp_offset + 6)[0]
+        if stored == 0:
+            continue
+        computed = eth.udp_checksum_full(frame.data)
+        tally.check("udp", computed == stored or {computed, stored} == {0, 0xFFFF},
+                    f"frame {copy.frame_id} port {frame.port}: UDP checksum {stored:04x}, "
+                    f"computed {computed:04x}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder")
+    parser.add_argument("--name", default=None)
+    args = parser.parse_args()
+
+    with open(os.path.join(args.folder, "scenario.json")) as handle:
+        scenario = json.load(handle)
+    name = args.name or scenario["name"]
+    tally = Tally()
+    log_path = os.path.join(args.folder, "tb_log.txt")
+    if not os.path.exists(log_path):
+        tally.check("run", False, "no testbench log")
+        print(f"{name}: {tally.passed} passed, {tally.failed} failed")
+        return 1
+    log = RunLog(log_path)
+    tally.check("run", log.end is not None and log.timeout is None,
+                f"run did not finish (timeout at {log.timeout})")
+    tally.check("run", not log.unparsed, f"unparsed log lines {log.unparsed[:3]}")
+
+    expected = Expected(scenario, log)
+    delta, timed = choose_origin(expected, log)
+    if timed is not None:
+        print(f"time of day origin: reset release {delta:+d} cycles ({timed} stamped copies fit)")
+    check_bus(tally, expected, log, scenario)
+    matcher, latencies = check_frames(tally, expected, log, delta)
+    check_wire(tally, expected, log)
+    check_udp(tally, matcher)
+    check_tshark(tally, matcher, args.folder)
+    cpu_delivered = check_cpu(tally, expected, log, delta)
+    check_counters(tally, expected, log)
+
+    limits = scenario.get("notes", {})
+    musts = sum(1 for copy in expected.copies if copy.must)
+    offered = len(expected.copies)
+    delivered = len(matcher.matched)
+    print(f"egress copies: {delivered} delivered of {offered} expected ({musts} required), "
+          f"{len(matcher.dropped)} dropped where allowed, {len(matcher.casualties)} cut by resets")
+    print(f"CPU copies: {cpu_delivered} delivered of {len(expected.cpu_copies)}")
+    if latencies:
+        print(f"fixed-latency copies: {len(latencies)}, latency {min(latencies)}..{max(latencies)} "
+              f"cycles (limit {LATENCY_LIMIT})")
+    if "delivered_fraction" in limits and offered:
+        fraction = delivered / offered
+        print(f"delivered fraction {fraction:.4f} against {limits['delivered_fraction']}")
+        tally.check("throughput", fraction >= limits["delivered_fraction"],
+                    f"delivered fraction {fraction:.4f} below {limits['delivered_fraction']}")
+    for group, (passed, failed) in sorted(tally.groups.items()):
+        print(f"  {group:18s} {passed:7d} passed {failed:5d} failed")
+    print(f"{name}: {tally.passed} passed, {tally.failed} failed")
+    return 0 if tally.failed == 0 and tally.passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

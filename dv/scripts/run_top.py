@@ -1,0 +1,170 @@
+#!/usr/bin/env python3
+"""Generates, builds, runs and checks one top-level case."""
+
+import argparse
+import hashlib
+import importlib
+import os
+import subprocess
+import sys
+
+sys.dont_write_bytecode = True
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "tests", "cases"))
+
+CASES = ("unicast_e2e", "bad_fcs_stomp", "untag_pad", "multicast_split", "speed_up_store",
+         "congestion_order", "cpu_path", "register_reset", "permutation_full", "uniform_random",
+         "ptp_timestamp", "reset_traffic")
+
+
+def source_digest(root, file_list):
+    """Digest of every testbench and RTL source, so a stale build is never reused."""
+    digest = hashlib.sha256()
+    for folder in ("rtl", os.path.join("dv", "tb")):
+        for path, _, names in sorted(os.walk(os.path.join(root, folder), followlinks=True)):
+            for name in sorted(names):
+                full = os.path.join(path, name)
+                digest.update(full.encode())
+                with open(full, "rb") as handle:
+                    digest.update(handle.read())
+    digest.update(file_list.encode())
+    digest.update(os.environ.get("TG_DV_VERILATOR_ARGS", "").encode())
+    return digest.hexdigest()
+
+
+def build(ports, build_root, force, root):
+    file_list = os.path.join("rtl", f"tg_switch_{ports}.f")
+    if not os.path.exists(os.path.join(root, file_list)):
+        print(f"missing RTL file list {file_list}")
+        return None
+    folder = os.path.join(build_root, f"obj_{ports}")
+    binary = os.path.join(folder, "tg_tb")
+    stamp = os.path.join(folder, "source.sha256")
+    digest = source_digest(root, file_list)
+    if not force and os.path.exists(binary) and os.path.exists(stamp):
+        with open(stamp) as handle:
+            if handle.read() == digest:
+                return binary
+    os.makedirs(folder, exist_ok=True)
+    command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "--build-jobs", "2",
+               "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
+               # Many small C++ files at -O1: the 32-port model otherwise spends hours in
+               # the compiler on one file
+               "--output-split", "20000", "--output-split-cfuncs", "2000",
+               "-MAKEFLAGS", "OPT_FAST=-O1",
+               "--top-module", "tg_tb_top", "-f", file_list, "-f", "dv/tb/tg_tb.f",
+               "-Mdir", folder, "-o", "tg_tb"]
+    command += os.environ.get("TG_DV_VERILATOR_ARGS", "").split()
+    log_path = os.path.join(folder, "build.log")
+    with open(log_path, "w") as log:
+        result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        with open(log_path) as log:
+            errors = [line.rstrip() for line in log if "%Error" in line]
+        print(f"build of {file_list} failed, see {log_path}")
+        for line in errors[:15]:
+            print("  " + line)
+        return None
+    with open(stamp, "w") as handle:
+        handle.write(digest)
+    return binary
+
+
+def run_all(args):
+    """Every case in order; the closing line adds up their checks."""
+    passed = failed = 0
+    for case in CASES:
+        command = [sys.executable, os.path.abspath(__file__), case, "--seed", str(args.seed),
+                   "--build", args.build, "--max-cycles", str(args.max_cycles),
+                   "--timeout", str(args.timeout), "--root", args.root]
+        command += ["--four-state"] if args.four_state else []
+        result = subprocess.run(command, capture_output=True, text=True)
+        last = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
+        print(last or f"{case}: no result")
+        try:
+            counts = last.split(": ", 1)[1].split(", ")
+            passed += int(counts[0].split()[0])
+            failed += int(counts[1].split()[0])
+        except (IndexError, ValueError):
+            failed += 1
+        if result.returncode != 0 and not last.endswith(" failed"):
+            failed += 1
+    print(f"top: {passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case", choices=CASES + ("all",))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--build", default=os.environ.get("TG_DV_BUILD",
+                                                          os.path.join(ROOT, "build", "dv")))
+    parser.add_argument("--rebuild", action="store_true")
+    parser.add_argument("--ports", type=int, choices=(8, 32),
+                        help="build size for the 32-port cases (unicast_e2e, permutation_full, "
+                        "uniform_random)")
+    parser.add_argument("--root", default=ROOT, help="tree holding rtl/ and dv/tb/ to build")
+    parser.add_argument("--max-cycles", type=int, default=400_000)
+    parser.add_argument("--timeout", type=int, default=1500, help="seconds of simulation")
+    parser.add_argument("--four-state", action="store_true",
+                        help="run in the four-state simulator named by TG_FOUR_STATE_SIM")
+    args = parser.parse_args()
+    if args.case == "all":
+        return run_all(args)
+
+    case = importlib.import_module(args.case)
+    if args.ports:
+        # Smaller build for a quick run; the case still says which size it was written for
+        stimulus = case.build(args.seed, ports=args.ports)
+    else:
+        stimulus = case.build(args.seed)
+    folder = os.path.join(args.build, "runs", args.case + (f"_{args.ports}" if args.ports else ""))
+    stimulus.save(folder)
+    for name in ("tb_log.txt", "egress.pcap"):
+        if os.path.exists(os.path.join(folder, name)):
+            os.remove(os.path.join(folder, name))
+
+    plusargs = [f"+stimulus={os.path.join(folder, 'stimulus.txt')}",
+                f"+log={os.path.join(folder, 'tb_log.txt')}", f"+seed={args.seed}",
+                f"+max_cycles={args.max_cycles}"]
+    if args.four_state:
+        # The four-state simulator's command line comes from the tool settings
+        template = os.environ.get("TG_FOUR_STATE_SIM")
+        if not template:
+            print("TG_FOUR_STATE_SIM is not set, so the four-state run cannot start")
+            print(f"{args.case}: 0 passed, 1 failed")
+            return 1
+        files = f"-f rtl/tg_switch_{stimulus.num_ports}.f -f dv/tb/tg_tb.f"
+        command = template.format(files=files, top="tg_tb_top", seed=args.seed).split()
+        command += plusargs
+        workdir = args.root
+    else:
+        binary = build(stimulus.num_ports, args.build, args.rebuild, args.root)
+        if binary is None:
+            print(f"{args.case}: 0 passed, 1 failed")
+            return 1
+        command = [binary] + plusargs
+        workdir = folder
+    try:
+        with open(os.path.join(folder, "sim.log"), "w") as log:
+            result = subprocess.run(command, cwd=workdir, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=args.timeout)
+        if result.returncode != 0:
+            print(f"simulation exited with {result.returncode}, see {folder}/sim.log")
+    except subprocess.TimeoutExpired:
+        print(f"simulation ran past {args.timeout} s")
+    check = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "scripts", "check_top.py"),
+                            folder, "--name", args.case], capture_output=True, text=True)
+    print(check.stdout, end="")
+    lines = check.stdout.strip().splitlines()
+    if check.returncode != 0 and not (lines and lines[-1].startswith(f"{args.case}: ")):
+        # The checker itself failed, which counts against the case
+        print(check.stderr[-2000:], end="")
+        print(f"{args.case}: 0 passed, 1 failed")
+    return check.returncode
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,3 @@
++incdir+dv/tb
+dv/tb/tg_tb_pkg.sv
+dv/tb/tg_tb_top.sv

@@ -1,0 +1,333 @@
+// Top-level testbench of the switch: PCS, CPU stream and register bus models around tg_switch
+`timescale 1ps / 1ps
+
+module tg_tb_top;
+  import tg_pkg::*;
+  import tg_tb_pkg::*;
+
+  localparam int unsigned HALF_PERIOD_PS = 1552;
+  localparam longint unsigned FIRST_RESET_CYCLES = 16;
+
+  typedef struct {
+    int epoch;
+    longint unsigned cycle;
+    longint unsigned length;
+  } tg_reset_t;
+
+  // DUT connections
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [NUM_PORTS-1:0] tb_dut_rx_valid = '0;
+  logic [NUM_PORTS-1:0][DATA_W-1:0] tb_dut_rx_data = '0;
+  logic [NUM_PORTS-1:0][LANES-1:0] tb_dut_rx_ctrl = '0;
+  logic [NUM_PORTS-1:0] tb_dut_tx_strobe = '0;
+  logic [NUM_PORTS-1:0][DATA_W-1:0] dut_tb_tx_data;
+  logic [NUM_PORTS-1:0][LANES-1:0] dut_tb_tx_ctrl;
+  logic [DATA_W-1:0] tb_dut_s_tdata = '0;
+  logic [LANES-1:0] tb_dut_s_tkeep = '0;
+  logic tb_dut_s_tlast = '0;
+  logic tb_dut_s_tvalid = '0;
+  logic dut_tb_s_tready;
+  logic [DATA_W-1:0] dut_tb_m_tdata;
+  logic [LANES-1:0] dut_tb_m_tkeep;
+  logic dut_tb_m_tlast;
+  logic dut_tb_m_tvalid;
+  logic tb_dut_m_tready = '0;
+  logic [REG_ADDR_W-1:0] tb_dut_awaddr = '0;
+  logic tb_dut_awvalid = '0;
+  logic dut_tb_awready;
+  logic [31:0] tb_dut_wdata = '0;
+  logic tb_dut_wvalid = '0;
+  logic dut_tb_wready;
+  logic [1:0] dut_tb_bresp;
+  logic dut_tb_bvalid;
+  logic tb_dut_bready = '0;
+  logic [REG_ADDR_W-1:0] tb_dut_araddr = '0;
+  logic tb_dut_arvalid = '0;
+  logic dut_tb_arready;
+  logic [31:0] dut_tb_rdata;
+  logic [1:0] dut_tb_rresp;
+  logic dut_tb_rvalid;
+  logic tb_dut_rready = '0;
+  logic tb_dut_pps = '0;
+  logic dut_tb_pps;
+
+  always #(HALF_PERIOD_PS) clk = ~clk;
+
+  tg_switch dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .xgmii_rx_valid(tb_dut_rx_valid),
+      .xgmii_rx_data(tb_dut_rx_data),
+      .xgmii_rx_ctrl(tb_dut_rx_ctrl),
+      .xgmii_tx_strobe(tb_dut_tx_strobe),
+      .xgmii_tx_data(dut_tb_tx_data),
+      .xgmii_tx_ctrl(dut_tb_tx_ctrl),
+      .s_axis_tdata(tb_dut_s_tdata),
+      .s_axis_tkeep(tb_dut_s_tkeep),
+      .s_axis_tlast(tb_dut_s_tlast),
+      .s_axis_tvalid(tb_dut_s_tvalid),
+      .s_axis_tready(dut_tb_s_tready),
+      .m_axis_tdata(dut_tb_m_tdata),
+      .m_axis_tkeep(dut_tb_m_tkeep),
+      .m_axis_tlast(dut_tb_m_tlast),
+      .m_axis_tvalid(dut_tb_m_tvalid),
+      .m_axis_tready(tb_dut_m_tready),
+      .s_axil_awaddr(tb_dut_awaddr),
+      .s_axil_awvalid(tb_dut_awvalid),
+      .s_axil_awready(dut_tb_awready),
+      .s_axil_wdata(tb_dut_wdata),
+      .s_axil_wstrb(4'hF),
+      .s_axil_wvalid(tb_dut_wvalid),
+      .s_axil_wready(dut_tb_wready),
+      .s_axil_bresp(dut_tb_bresp),
+      .s_axil_bvalid(dut_tb_bvalid),
+      .s_axil_bready(tb_dut_bready),
+      .s_axil_araddr(tb_dut_araddr),
+      .s_axil_arvalid(tb_dut_arvalid),
+      .s_axil_arready(dut_tb_arready),
+      .s_axil_rdata(dut_tb_rdata),
+      .s_axil_rresp(dut_tb_rresp),
+      .s_axil_rvalid(dut_tb_rvalid),
+      .s_axil_rready(tb_dut_rready),
+      .pps_in(tb_dut_pps),
+      .pps_out(dut_tb_pps)
+  );
+
+  // Models
+  tg_pcs_rx_model rx_model[NUM_PORTS];
+  tg_pcs_tx_model tx_model[NUM_PORTS];
+  tg_axis_source axis_source;
+  tg_axis_sink axis_sink;
+  tg_axil_master axil_master;
+  tg_reset_t reset_queue[$];
+  longint unsigned cycle;
+  longint unsigned reset_end;
+  longint unsigned max_cycles;
+  longint unsigned drain_cycles;
+  bit stimulus_done;
+  int trace_port;
+
+  function automatic void load_stimulus(string path);
+    int fd;
+    int code;
+    string keyword;
+    string hex;
+    int port, speed, rx_phase, tx_phase, epoch, lane, code_error, length, id, percent;
+    longint unsigned at;
+    longint unsigned span;
+    int address, data, mask, limit;
+    tg_tb_frame frame;
+    tg_axil_master::tg_cmd_t command;
+    tg_reset_t reset_item;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open stimulus %s", path);
+    forever begin
+      code = $fscanf(fd, "%s", keyword);
+      if (code != 1) break;
+      case (keyword)
+        "ports": begin
+          code = $fscanf(fd, "%d", port);
+          if (port != NUM_PORTS)
+            $fatal(1, "stimulus for %0d ports, build has %0d", port, NUM_PORTS);
+        end
+        "pcs": begin
+          code = $fscanf(fd, "%d %d %d %d", port, speed, rx_phase, tx_phase);
+          rx_model[port] = new(port, speed, rx_phase);
+          tx_model[port] = new(port, speed, tx_phase);
+        end
+        "frame": begin
+          code = $fscanf(fd, "%d %d %d %d %d %d %d %s", id, port, epoch, at, lane, code_error,
+                         length, hex);
+          frame = new(id, port, epoch, at, lane, code_error);
+          hex_to_bytes(hex, frame.data);
+          rx_model[port].queue.push_back(frame);
+        end
+        "inject": begin
+          code  = $fscanf(fd, "%d %d %d %d %s", id, epoch, at, length, hex);
+          frame = new(id, NUM_PORTS, epoch, at, 0, -1);
+          hex_to_bytes(hex, frame.data);
+          axis_source.queue.push_back(frame);
+        end
+        "wr", "rd", "poll": begin
+          code = $fscanf(fd, "%d %d %h", epoch, at, address);
+          command.epoch = epoch;
+          command.cycle = at;
+          command.address = address[REG_ADDR_W-1:0];
+          command.data = 0;
+          command.mask = 0;
+          command.limit = 1;
+          if (keyword == "wr") begin
+            code = $fscanf(fd, "%h", data);
+            command.kind = tg_axil_master::CMD_WRITE;
+            command.data = data;
+          end else if (keyword == "rd") begin
+            command.kind = tg_axil_master::CMD_READ;
+          end else begin
+            code = $fscanf(fd, "%h %h %d", mask, data, limit);
+            command.kind = tg_axil_master::CMD_POLL;
+            command.mask = mask;
+            command.data = data;
+            command.limit = limit;
+          end
+          axil_master.add(command);
+        end
+        "go": begin
+          code = $fscanf(fd, "%d", epoch);
+          command.kind = tg_axil_master::CMD_GO;
+          command.epoch = epoch;
+          axil_master.add(command);
+        end
+        "reset": begin
+          code = $fscanf(fd, "%d %d %d", epoch, at, span);
+          reset_item.epoch = epoch;
+          reset_item.cycle = at;
+          reset_item.length = span;
+          reset_queue.push_back(reset_item);
+        end
+        "ready": begin
+          code = $fscanf(fd, "%d %d %d", epoch, at, percent);
+          axis_sink.add(epoch, at, percent);
+        end
+        "drain": begin
+          code = $fscanf(fd, "%d", span);
+          drain_cycles = span;
+        end
+        default: $fatal(1, "unknown stimulus keyword %s", keyword);
+      endcase
+    end
+    $fclose(fd);
+  endfunction
+
+  initial begin
+    string stimulus_path;
+    string log_path;
+    longint unsigned seed;
+    int valid_percent;
+
+    if (!$value$plusargs("stimulus=%s", stimulus_path)) stimulus_path = "stimulus.txt";
+    if (!$value$plusargs("log=%s", log_path)) log_path = "tb_log.txt";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
+    if (!$value$plusargs("inject_valid=%d", valid_percent)) valid_percent = 70;
+    // Word trace of one port's PCS pins, for debugging only
+    if (!$value$plusargs("trace_port=%d", trace_port)) trace_port = -1;
+    log_fd = $fopen(log_path, "w");
+    for (int i = 0; i < MAX_EPOCHS; i++) epoch_base[i] = UNSET;
+    epoch_base[0] = FIRST_RESET_CYCLES;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      rx_model[port] = new(port, 1, 0);
+      tx_model[port] = new(port, 1, 0);
+    end
+    axis_source = new(valid_percent, seed);
+    axis_sink = new(seed + 1);
+    axil_master = new();
+    drain_cycles = 3000;
+    load_stimulus(stimulus_path);
+    $fdisplay(log_fd, "reset 0 %0d", FIRST_RESET_CYCLES);
+
+    cycle = 0;
+    in_reset = 1'b1;
+    reset_end = FIRST_RESET_CYCLES;
+    last_activity = 0;
+    stimulus_done = 1'b0;
+  end
+
+  function automatic bit stimulus_busy();
+    if (axis_source.busy() || axil_master.busy() || reset_queue.size() != 0) return 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (rx_model[port].busy()) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Values the testbench drives in the current cycle
+  function automatic void drive_cycle();
+    logic [DATA_W-1:0] data;
+    logic [ LANES-1:0] control;
+
+    while (reset_queue.size() != 0 && epoch_due(
+        reset_queue[0].epoch, cycle, reset_queue[0].cycle
+    )) begin
+      reset_end = cycle + reset_queue[0].length;
+      $fdisplay(log_fd, "reset %0d %0d", cycle, reset_end);
+      void'(reset_queue.pop_front());
+    end
+    in_reset = cycle < reset_end;
+    rst_n <= !in_reset;
+
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      tb_dut_rx_valid[port]  <= rx_model[port].step(cycle, data, control);
+      tb_dut_rx_data[port]   <= data;
+      tb_dut_rx_ctrl[port]   <= control;
+      tb_dut_tx_strobe[port] <= pattern_valid(cycle, tx_model[port].speed, tx_model[port].phase);
+    end
+
+    axis_source.drive(cycle);
+    tb_dut_s_tvalid <= axis_source.valid;
+    tb_dut_s_tdata  <= axis_source.data;
+    tb_dut_s_tkeep  <= axis_source.keep;
+    tb_dut_s_tlast  <= axis_source.last;
+
+    axis_sink.drive(cycle);
+    tb_dut_m_tready <= axis_sink.ready;
+
+    axil_master.drive(cycle);
+    tb_dut_awaddr <= axil_master.address;
+    tb_dut_awvalid <= axil_master.awvalid;
+    tb_dut_wdata <= axil_master.wdata;
+    tb_dut_wvalid <= axil_master.wvalid;
+    tb_dut_bready <= axil_master.bready;
+    tb_dut_araddr <= axil_master.address;
+    tb_dut_arvalid <= axil_master.arvalid;
+    tb_dut_rready <= axil_master.rready;
+    tb_dut_pps <= 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    // Sample the cycle that ends at this edge
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port == trace_port && (tb_dut_tx_strobe[port] || tb_dut_rx_valid[port]))
+        $fdisplay(
+            log_fd,
+            "trace %0d %0d %032x %04x %0d %032x %04x",
+            cycle,
+            tb_dut_tx_strobe[port],
+            dut_tb_tx_data[port],
+            dut_tb_tx_ctrl[port],
+            tb_dut_rx_valid[port],
+            tb_dut_rx_data[port],
+            tb_dut_rx_ctrl[port]
+        );
+      if (in_reset) tx_model[port].abort(cycle);
+      else if (tb_dut_tx_strobe[port])
+        tx_model[port].take(cycle, dut_tb_tx_data[port], dut_tb_tx_ctrl[port]);
+    end
+    axis_sink.sample(cycle, dut_tb_m_tvalid, dut_tb_m_tdata, dut_tb_m_tkeep, dut_tb_m_tlast);
+    axis_source.sample(cycle, dut_tb_s_tready);
+    axil_master.sample(cycle, dut_tb_awready, dut_tb_wready, dut_tb_bvalid, dut_tb_bresp,
+                       dut_tb_arready, dut_tb_rvalid, dut_tb_rdata, dut_tb_rresp);
+
+    // End of run and watchdog
+    if (!stimulus_done && !stimulus_busy()) begin
+      stimulus_done = 1'b1;
+      last_activity = cycle;
+      $fdisplay(log_fd, "stimulus_done %0d", cycle);
+    end
+    if (stimulus_done && cycle > last_activity + drain_cycles) begin
+      $fdisplay(log_fd, "end %0d", cycle);
+      $fclose(log_fd);
+      $finish;
+    end
+    if (cycle >= max_cycles) begin
+      $fdisplay(log_fd, "timeout %0d", cycle);
+      $fclose(log_fd);
+      $finish;
+    end
+
+    cycle++;
+    drive_cycle();
+  end
+
+endmodule

@@ -1,0 +1,54 @@
+"""Set-up shared by the top-level cases."""
+
+import random
+
+from model import packets
+from model.stimulus import Stimulus
+from model import timebase as tb
+
+SPEED_10G = tb.SPEED_10G
+SPEED_25G = tb.SPEED_25G
+WIRE_EXTRA = 8 + 12
+COUNTERS = ("rx_frames", "tx_frames", "drop_fcs", "drop_runt", "drop_code", "tx_stomped")
+
+
+def new_case(name, num_ports, seed, speeds=None):
+    stimulus = Stimulus(name, num_ports, seed)
+    for port in range(num_ports):
+        stimulus.set_speed(port, (speeds or {}).get(port, SPEED_25G))
+    return stimulus, random.Random(seed)
+
+
+def configure(stimulus, mtu=None, **settings):
+    """Wait for init, set every port (learning off) and commit."""
+    stimulus.wait_init()
+    for port in range(stimulus.num_ports):
+        values = dict(settings.get("per_port", {}).get(port, {}))
+        values.setdefault("speed", stimulus.pcs[port]["speed"])
+        values.setdefault("cut", settings.get("cut", 1))
+        values.setdefault("trailer", settings.get("trailer", 0))
+        values.setdefault("ptp", settings.get("ptp", 0))
+        values.setdefault("learn", 0)
+        if mtu is not None:
+            values.setdefault("mtu", mtu)
+        stimulus.port_config(port, **values)
+    stimulus.commit()
+
+
+def frame_cycles(length, speed):
+    return int((length + WIRE_EXTRA) / tb.bytes_per_cycle(speed)) + 2
+
+
+def station(port):
+    """MAC of the station behind an egress port."""
+    return packets.mac(0x100 + port)
+
+
+def source(port, index=0):
+    """Source MAC of traffic from an ingress; never used as a destination."""
+    return packets.mac(0x10000 + port * 0x100 + index, prefix=0x06)
+
+
+def unicast_entries(stimulus, ports, vid=1):
+    for port in ports:
+        stimulus.uc_insert(vid, packets.mac_bytes(station(port)), port)
