@@ -1,0 +1,181 @@
+Tugtupite-LLS design review
+===========================
+
+Before design work the architecture was worked through case by case, looking
+for operations that meet on the same state, full queues, errors and resets in
+mid-operation, and the budgets were recomputed. Each row below is a case in
+which the plan as first written failed, with the fix now in the design. Rows 1
+to 11 were found on the plan before design work. Rows 12 to 17 are further
+cases, and row 16 replaces the fix of row 8.
+
+A row names its covering test once that test exists in the repository, taken
+from what the test itself says it checks. Until then it says that the case is
+not covered yet. Whether a named test passes is reported by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - 1
+     - A 10G PTP Sync over UDP starting in lane 8 is granted on the fast path
+       at cycle 9 and its header beat leaves before the UDP port and
+       messageType arrive at cycle 13. A parse summary in the header says "not
+       PTP" and correctionField leaves unpatched, while holding the header
+       pushes /S/ past cycle 16.
+     - high
+     - The header beat carries only the SOF stamps (80-bit time of day, 48-bit
+       free-running time). The egress editor parses every frame itself.
+     - top-level case ``ptp_timestamp``
+   * - 2
+     - A flooded or trapped frame whose map includes the CPU leaves a CPU copy
+       at the head of the multicast queue. With the CPU not reading, every
+       later multicast frame of that ingress waits and the buffer fills in
+       about 5 us.
+     - high
+     - The CPU copy of every frame goes to the CPU queue under its page limit,
+       never into a multicast residual map. A frame may sit on the CPU queue
+       and one other queue.
+     - unit test ``ibm`` (phase ``cpu_limit``), top-level case ``cpu_path``
+   * - 3
+     - With one crossbar input per ingress, a stored 1,518-byte copy read at a
+       10G egress's pace holds the input for about 397 cycles. A frame from the
+       same ingress to an idle egress misses its 16 cycles, and a 25G ingress
+       feeding two 10G egresses loses about a quarter of its frames.
+     - high
+     - Up to four streams per ingress, interleaved word by word with a stream
+       number on each beat. Bypass beats go first, and read streams are
+       admitted within a rate budget so a started stream never runs below its
+       egress line rate.
+     - not covered yet
+   * - 4
+     - The multicast fast path required an empty multicast queue, so a copy of
+       frame M1 to a busy egress blocked frame M2 to an idle egress for
+       hundreds of cycles, though order is kept only per egress.
+     - high
+     - Per ingress and egress counts of queued copies by class. The fast path
+       to an egress needs a zero count for that class.
+     - not covered yet
+   * - 5
+     - An unknown unicast DA floods through the multicast queue with its copy
+       to a busy egress queued. The DA is then learned on that egress, and the
+       next frame to it goes by its unicast queue or the fast path and
+       overtakes the flood.
+     - medium
+     - The class is the DA's. A unicast frame joins the multicast queue behind
+       any queued flooded copy to its egress, and a queued flooded copy waits
+       for the unicast queue to that egress to empty.
+     - not covered yet
+   * - 6
+     - Tables sized at exactly 8,192 and 4,096 places. Two-way cuckoo hashing
+       with four-entry buckets fills to about 95 to 98%, so inserts fail near
+       3,900 to 4,000 groups.
+     - high
+     - 1,280 and 640 buckets per way (25% headroom), an index by multiply and
+       shift, and an eight-entry stash per table.
+     - unit test ``lookup`` (``uc_fill``, ``mc_fill``)
+   * - 7
+     - Two groups of one VID that share their low 23 bits. A 10G frame to
+       either waits for the final decision at cycle 13 and leaves as late as
+       cycle 21.
+     - medium
+     - The early decision uses the union of the maps of every matching entry,
+       and the final decision stomps copies outside the final map. The limit
+       of eight such groups per VID in the buckets is stated in the interface
+       specification.
+     - not covered yet
+   * - 8
+     - 10G IGMP reports and link-local frames were forwarded early and then
+       stomped, so every 224.0.0.x query or leave flooded stomped copies
+       across the VLAN.
+     - medium
+     - None now. The first fix, taking 01:00:5E:00:00:xx off the early
+       decision, delayed market data (row 16) and was removed. At 10G such
+       frames forward early again, and copies outside the final map are
+       stomped and counted as ``CNT_DECISION_STOMP``.
+     - not covered yet
+   * - 9
+     - Port soft reset was a shadowed setting taken at a frame boundary. It
+       could start mid-transfer, strand credits and hold the source's crossbar
+       input, and once in reset the port never reached the boundary that would
+       release it.
+     - high
+     - Enable and soft reset act at once. The port is granted nothing, its
+       egress keeps taking and discarding so credits return, the receive side
+       ends a frame in progress as bad, and queued copies to it are dropped at
+       their queue heads.
+     - top-level case ``reset_traffic`` (unicast only)
+   * - 10
+     - Multicast copies to idle egresses whose strobes are out of phase cannot
+       leave in the same cycle.
+     - low
+     - All fast-path copies launch by one rule, and the interface
+       specification requires the strobes of one speed to be phase-aligned.
+       Under that rule they leave together.
+     - top-level case ``multicast_split``
+   * - 11
+     - Untagging a 64-byte tagged frame with the trailer off sends a 60-byte
+       runt.
+     - low
+     - The editor pads a shortened frame to 60 bytes before the FCS.
+     - top-level case ``untag_pad``
+   * - 12
+     - A 25G ingress reading a stored frame from its buffer used up the read
+       rate budget, and the bypass of the next frame was refused, missing the
+       latency bound.
+     - high
+     - The fast path is never refused for the read budget, and bypass beats go
+       first. A frame read from the buffer launches at its egress only once
+       224 words or its end are in the egress FIFO, so a read slowed by the
+       bypass cannot underrun.
+     - unit test ``arbiter`` (``stream_budget``), fast-path part only
+   * - 13
+     - A unicast frame could overtake an earlier unicast frame to the same
+       egress that had been diverted to the multicast queue.
+     - high
+     - A unicast frame is diverted to the multicast queue while any
+       unicast-class copy for that egress, flooded or diverted, is still in
+       that queue.
+     - not covered yet
+   * - 14
+     - Back-to-back 9,216-byte frames lost every second frame, because a frame
+       held all its pages until its last copy left and the next one found no
+       room at admission.
+     - high
+     - A page is freed as soon as it is written and no remaining copy can need
+       it.
+     - unit test ``ibm`` (phase ``jumbo_bypass_25g``)
+   * - 15
+     - Frames with a bad FCS could teach, move or refresh table entries.
+     - medium
+     - Learn, move and refresh requests are held until the frame ends and are
+       discarded if it is bad.
+     - unit test ``lookup`` (``learning``)
+   * - 16
+     - The IGMP exception of case 8 took every frame to 01:00:5E:00:00:xx off
+       the early decision, which also delayed 239.0.0.x and 224.0.0.107
+       market data at 10G past the latency bound.
+     - medium
+     - Frames to 01:00:5E:00:00:xx take the early decision like any other, and
+       an IGMP frame found in the third word stomps the copies already
+       launched.
+     - not covered yet
+   * - 17
+     - A port leaving soft reset in the middle of a transfer could send the
+       tail of a frame as a fragment with a valid FCS.
+     - high
+     - After a soft reset or disable ends, the egress discards until the next
+       header beat, and the port reports busy until copies queued before the
+       release are dropped.
+     - top-level case ``reset_traffic``
+
+The budgets recomputed in the same pass held: the 10G /S/ bound (the
+first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
+seven-cycle data path, the page counts of 64, 1,518 and 9,216-byte frames, the
+crossbar load of uniform random traffic at 90%, the one-cycle timing of the
+hash, match, fast-path grant, 16-byte CRC and checksum update, and the table
+memory of about 1.1 Mbit a copy before the headroom of row 6.
