@@ -160,13 +160,29 @@ module tg_switch
       .global_stat_evt(global_stat_evt)
   );
 
+  // Speed and enable maps are registered once here, because every buffer
+  // manager and the arbiter fan out from them and the settings are static
+  // on the scale of a cycle
+  logic [NUM_XPORTS-1:0] egress_fast_map_d;
+  logic [NUM_XPORTS-1:0] egress_enable_map_d;
+
   always_comb begin
     for (int port = 0; port < NUM_XPORTS; port++) begin
-      egress_fast_map[port]   = (port_cfg[port].speed == SPEED_25G);
-      egress_enable_map[port] = port_ctl[port].enable && !port_ctl[port].soft_reset;
+      egress_fast_map_d[port]   = (port_cfg[port].speed == SPEED_25G);
+      egress_enable_map_d[port] = port_ctl[port].enable && !port_ctl[port].soft_reset;
     end
     // The CPU egress is served apart from the line-rate classes
-    egress_fast_map[CPU_PORT] = 1'b1;
+    egress_fast_map_d[CPU_PORT] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      egress_fast_map   <= '1;
+      egress_enable_map <= '0;
+    end else begin
+      egress_fast_map   <= egress_fast_map_d;
+      egress_enable_map <= egress_enable_map_d;
+    end
   end
 
   assign init_done = lookup_init_done && (&ibm_init_done);
