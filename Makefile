@@ -11,6 +11,9 @@ BUILD := build
 RESULTS := $(BUILD)/results
 
 VERILATOR ?= verilator
+# The generated C++ of the larger testbenches takes many minutes at the
+# default optimisation, and the tests run a few seconds either way
+VERILATOR_BUILD_FLAGS ?= --MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 SLANG ?= slang
 PYTHON ?= python3
 MUTANT_JOBS ?= 4
@@ -55,7 +58,7 @@ $(UNIT_RESULTS): $(RESULTS)/unit-%.result: | test-clean
 	@log=$(BUILD)/unit/$*/test.log; status=fail; \
 	if [ ! -f dv/unit/$*/sim.f ] || [ ! -f dv/unit/$*/tb_$*.sv ]; then \
 	  echo "dv/unit/$*: sim.f or tb_$*.sv missing" > $$log; \
-	elif $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2 --top-module tb_$* \
+	elif $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2 $(VERILATOR_BUILD_FLAGS) --top-module tb_$* \
 	       -f dv/unit/$*/sim.f -Mdir $(BUILD)/unit/$* -LDFLAGS -lz > $$log 2>&1 \
 	     && $(BUILD)/unit/$*/Vtb_$* +seed=1 >> $$log 2>&1 \
 	     && grep -Eq '^$*: [1-9][0-9]* passed, 0 failed$$' $$log; then \

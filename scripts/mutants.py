@@ -195,7 +195,8 @@ def run_unit_test(tree, name):
     """Build and run one unit test in a tree: 'build error', 'timeout', 'pass' or 'fail'."""
     log = tree / f"build/unit/{name}/mutant.log"
     log.parent.mkdir(parents=True, exist_ok=True)
-    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2", "--top-module",
+    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2",
+             "--MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0", "--top-module",
              f"tb_{name}", "-f", f"dv/unit/{name}/sim.f", "-Mdir", f"build/unit/{name}", "-LDFLAGS", "-lz"]
     with log.open("w") as out:
         if subprocess.run(build, cwd=tree, stdout=out, stderr=subprocess.STDOUT,
