@@ -13,6 +13,8 @@ PTP_EVENT_TYPES = (0, 1, 2, 3)
 MIN_BODY = 60
 FRAME_MIN = 64
 PARSE_WINDOW = 48
+CORRECTION_END = 16
+CORRECTION_WINDOW = 64
 
 
 def fcs(body):
@@ -102,10 +104,19 @@ def untag(body):
     return bytes(body[:12]) + bytes(body[16:])
 
 
-def pad(body):
-    if len(body) < MIN_BODY:
-        return bytes(body) + bytes(MIN_BODY - len(body))
+def pad(body, length=MIN_BODY):
+    if len(body) < length:
+        return bytes(body) + bytes(length - len(body))
     return bytes(body)
+
+
+def ptp_correctable(frame):
+    """Event message whose correctionField ends within the first 64 received bytes."""
+    parsed = Parsed(frame)
+    if not parsed.ptp_event or parsed.ptp_offset + CORRECTION_END > len(frame):
+        return False
+    version = frame[parsed.ptp_offset + 1] & 0x0F
+    return version == 2 and parsed.ptp_offset + CORRECTION_END <= CORRECTION_WINDOW
 
 
 def ones_add(a, b):

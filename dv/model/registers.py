@@ -116,6 +116,8 @@ PORT_RESET = {
     PORT_TX_COMP: 0,
     PORT_VID: 1,
 }
+MTU_MIN = 64
+MTU_MAX = 9216
 PORT_MASK = {
     PORT_CTRL: 0x3,
     PORT_CFG: 0x3F,

@@ -63,12 +63,14 @@ class Copy:
         self.must = True
         self.loose = False
         self.cut_ok = False
+        self.ptp_ok = False
+        self.untagged = False
         self.store_after = None
         self.__dict__.update(fields)
 
     def render(self, timebase, departure, lane8):
         body = self.body
-        if self.ptp and eth.Parsed(body).ptp_event:
+        if self.ptp and self.ptp_ok:
             _, departure_fr = tb.port_stamp(timebase, departure, lane8, self.egress_speed,
                                             self.tx_comp)
             _, sof_fr = tb.port_stamp(timebase, self.sof_cycle, self.sof_lane8,
@@ -79,12 +81,17 @@ class Copy:
             tod, _ = tb.port_stamp(timebase, self.sof_cycle, self.sof_lane8,
                                    self.ingress_speed, self.rx_comp)
             stamp = tb.split_units(tod)
-            extra = eth.trailer(stamp, self.device_id, self.ingress)
-            body = body + (self.orig_fcs if self.trailer == 1 else b"") + extra
+            extra = (self.orig_fcs if self.trailer == 1 else b"") + eth.trailer(
+                stamp, self.device_id, self.ingress)
+            if self.untagged:
+                body = eth.pad(body, eth.MIN_BODY - len(extra))
+            body = body + extra
+        elif self.untagged:
+            body = eth.pad(body)
         return eth.stomp(body) if self.stomp else eth.with_fcs(body)
 
     def uses_time(self):
-        return bool(self.trailer) or (bool(self.ptp) and eth.Parsed(self.body).ptp_event)
+        return bool(self.trailer) or (bool(self.ptp) and self.ptp_ok)
 
 
 class CpuCopy:
@@ -152,7 +159,10 @@ class Switch:
         elif reg.PORT_BASE <= address < reg.PORT_BASE + (self.num_ports + 1) * reg.PORT_STRIDE:
             port, offset = divmod(address - reg.PORT_BASE, reg.PORT_STRIDE)
             if offset in reg.PORT_MASK:
-                self.shadow[port][offset] = data & reg.PORT_MASK[offset]
+                value = data & reg.PORT_MASK[offset]
+                if offset == reg.PORT_MTU:
+                    value = min(max(value, reg.MTU_MIN), reg.MTU_MAX)
+                self.shadow[port][offset] = value
                 if offset == reg.PORT_CTRL:
                     self.active[port].values[offset] = self.shadow[port][offset]
 
@@ -178,6 +188,18 @@ class Switch:
         key = self.staging[reg.TBL_KEY_LO] | (self.staging[reg.TBL_KEY_HI] << 32)
         port_map = self.staging[reg.TBL_MAP_LO] | (self.staging[reg.TBL_MAP_HI] << 32)
         untag = self.staging[reg.TBL_UNTAG_LO] | (self.staging[reg.TBL_UNTAG_HI] << 32)
+        # Bad arguments change nothing
+        group_mac = (key >> 40) & 1
+        if table == reg.TBL_UC and op == reg.TBL_OP_INSERT and (
+                group_mac or self.staging[reg.TBL_PORT] > self.num_ports):
+            return
+        if table == reg.TBL_MC and op in (reg.TBL_OP_INSERT, reg.TBL_OP_DELETE,
+                                          reg.TBL_OP_LOOKUP) and (key & 0xFFFFFFFF) >> 28 != 0xE:
+            return
+        vlan_op = op in (reg.TBL_OP_VLAN_WRITE, reg.TBL_OP_VLAN_READ)
+        if vlan_op != (table == reg.TBL_VLAN):
+            return
+
         if op == reg.TBL_OP_INSERT and table == reg.TBL_UC:
             self.unicast[(vid, key.to_bytes(6, "big"))] = self.staging[reg.TBL_PORT]
         elif op == reg.TBL_OP_INSERT and table == reg.TBL_MC:
@@ -249,13 +271,52 @@ class Switch:
         decision["map"] = port_map
         return decision
 
+    def early_map(self, ingress, frame, decision):
+        """Ports that the 10G early decision drives, from the first 16 frame bytes."""
+        da = bytes(frame[:6])
+        members, _ = self.vlans.get(decision["vid"], (0, 0))
+        if da == b"\xff" * 6:
+            port_map = members
+            if self.forward_bit(4):
+                port_map |= 1 << self.cpu
+        elif da[0] & 1:
+            # Every group of the VID behind this MAC address, since the IPv4 header is unseen
+            port_map = 0
+            low_bits = int.from_bytes(da[3:], "big") & 0x7FFFFF
+            found = False
+            if da[:3] == b"\x01\x00\x5e":
+                for (vid, group), group_map in self.multicast.items():
+                    if vid == decision["vid"] and group & 0x7FFFFF == low_bits:
+                        port_map |= group_map
+                        found = True
+            if not found:
+                port_map = members if self.forward_bit(2) else 0
+                if self.forward_bit(3):
+                    port_map |= 1 << self.cpu
+        else:
+            hit = self.unicast.get((decision["vid"], da))
+            if hit is not None:
+                port_map = 1 << hit
+            else:
+                port_map = members if self.forward_bit(0) else 0
+                if self.forward_bit(1):
+                    port_map |= 1 << self.cpu
+        return port_map & members & ~(1 << ingress)
+
     def verdict(self, ingress, frame, code_error):
         """RX verdict and the bytes the egress sees before its own FCS."""
         mtu = self.active[ingress].mtu
-        if len(frame) > mtu:
-            return "oversize", frame[:mtu - 4], frame[mtu - 4:mtu]
-        if code_error >= 0:
-            return "code", frame[:-4], frame[-4:]
+        oversize = len(frame) > mtu
+        if oversize:
+            body, orig_fcs = frame[:mtu - 4], frame[mtu - 4:mtu]
+        else:
+            body, orig_fcs = frame[:-4], frame[-4:]
+
+        # One reason per frame, code error first
+        if 0 <= code_error < min(len(frame), mtu):
+            return "code", body, orig_fcs
+        if oversize:
+            return "oversize", body, orig_fcs
         if len(frame) < eth.FRAME_MIN:
             return "runt", frame[:-4], frame[-4:]
         if not eth.fcs_ok(frame):
@@ -264,7 +325,7 @@ class Switch:
 
     def edit_body(self, body, tagged, untag_bit):
         if tagged and untag_bit:
-            return eth.pad(eth.untag(body))
+            return eth.untag(body)
         return bytes(body)
 
     # Frames from Ethernet ports
@@ -275,7 +336,8 @@ class Switch:
         decision = self.forward(ingress, frame)
         error, body, orig_fcs = self.verdict(ingress, frame, record["code_error"])
         parsed = eth.Parsed(frame)
-        result = {"decision": decision, "error": error, "copies": [], "cpu": None}
+        result = {"decision": decision, "error": error, "copies": [], "cpu": None,
+                  "decision_stomps": 0}
         if decision["drop"] or not self.active[ingress].values[reg.PORT_CTRL] & 1:
             return result
         in_speed = settings.speed
@@ -287,10 +349,16 @@ class Switch:
         crowded = in_use + pages(settings.mtu) > PAGES
         last_departure = eof
 
-        early_blocked = in_speed == tb.SPEED_10G and frame[:5] == b"\x01\x00\x5e\x00\x00"
+        final_map = decision["map"]
+        early_map = final_map
+        if in_speed == tb.SPEED_10G:
+            early_map = self.early_map(ingress, frame, decision)
+        ptp_ok = eth.ptp_correctable(frame)
 
         for egress in range(self.num_ports):
-            if not (decision["map"] >> egress) & 1:
+            in_final = (final_map >> egress) & 1
+            in_early = (early_map >> egress) & 1
+            if not in_final and not in_early:
                 continue
             out = self.active[egress]
             edited = self.edit_body(body, parsed.tagged, (decision["untag"] >> egress) & 1)
@@ -299,12 +367,16 @@ class Switch:
                         trailer=out.trailer, ptp=out.ptp, tx_comp=out.tx_comp,
                         egress_speed=out.speed, ingress_speed=in_speed, rx_comp=settings.rx_comp,
                         sof_cycle=sof, sof_lane8=lane8, device_id=self.device_id,
-                        must=record.get("must", True))
+                        must=record.get("must", True), ptp_ok=ptp_ok,
+                        untagged=len(edited) < len(body))
             queue_key = (ingress, egress, decision["mc_class"])
             idle = (self.egress_free[egress] + IDLE_MARGIN <= sof
                     and self.egress_last_request[egress] + NEAR_REQUEST <= sof
                     and self.queued_until.get(queue_key, -10**9) + IDLE_MARGIN <= sof)
-            fast = settings.cut and out.speed == in_speed and idle and not early_blocked
+            fast = settings.cut and out.speed == in_speed and idle and in_early
+            if not in_final and not fast:
+                # Only a copy that the early decision launched can be stomped by the final one
+                continue
             if fast:
                 copy.fixed_cycle = tb.first_strobe(sof + tb.L_LAUNCH[in_speed], out.speed,
                                                    self.tx_phase[egress])
@@ -328,11 +400,15 @@ class Switch:
                     continue
                 if not fast:
                     copy.must = False
+            if not in_final:
+                copy.stomp = True
+                result["decision_stomps"] += 1
             if error == "oversize" or error == "code":
                 copy.loose = True
             if crowded and not fast:
                 copy.must = False
-            wire = 8 + len(edited) + 4 + 12 + (16 if out.trailer else 0)
+            sent = max(len(edited), eth.MIN_BODY) if copy.untagged else len(edited)
+            wire = 8 + sent + 4 + 12 + (16 if out.trailer else 0)
             duration = math.ceil(wire / tb.bytes_per_cycle(out.speed))
             self.egress_free[egress] = start + duration + (0 if fast else 16)
             last_departure = max(last_departure, start + duration)
@@ -365,7 +441,7 @@ class Switch:
                         tx_comp=out.tx_comp, egress_speed=out.speed,
                         ingress_speed=tb.SPEED_25G, rx_comp=0, sof_cycle=accept,
                         sof_lane8=False, device_id=self.device_id,
-                        must=record.get("must", True))
+                        must=record.get("must", True), ptp_ok=eth.ptp_correctable(body))
             copy.store_after = accept
             self.egress_free[egress] = max(self.egress_free[egress], accept) + 400
             self.egress_last_request[egress] = accept

@@ -329,6 +329,10 @@ def check_counters(tally, expected, log):
                 error = expected.results.get(ident, {}).get("error")
                 if name == "rx_frames" or COUNTED_ERRORS.get(error) == name:
                     wanted += 1
+        elif name == "decision_stomp":
+            wanted = sum(expected.results.get(ident, {}).get("decision_stomps", 0)
+                         for ident, (rx_port, _, _) in log.rx.items()
+                         if rx_port == port and log.rx_end.get(ident, issue) < issue)
         elif name in ("tx_frames", "tx_stomped"):
             wanted = sum(1 for frame in log.tx if frame.port == port and frame.cycle < issue
                          and (name == "tx_frames" or frame.error))

@@ -16,7 +16,9 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "tests", "cases"))
 
 CASES = ("unicast_e2e", "bad_fcs_stomp", "untag_pad", "multicast_split", "speed_up_store",
          "congestion_order", "cpu_path", "register_reset", "permutation_full", "uniform_random",
-         "ptp_timestamp", "reset_traffic")
+         "ptp_timestamp", "reset_traffic", "early_group_10g", "untag_trailer", "fault_priority",
+         "bypass_during_read", "diverted_order", "multicast_idle_busy", "learn_flood_order",
+         "aliased_groups_10g")
 
 
 def source_digest(root, file_list):

@@ -20,7 +20,7 @@ from model import packets  # noqa: E402
 from model import registers as reg  # noqa: E402
 from model import timebase as tb  # noqa: E402
 from model.runlog import TxFrame  # noqa: E402
-from model.switch import Switch  # noqa: E402
+from model.switch import Copy, Switch  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from check_top import Tally, write_pcap  # noqa: E402
@@ -110,6 +110,75 @@ def check_forwarding(tally):
     tally.check("forward", switch.forward(2, miss)["drop"] == "vlan", "port outside VLAN 9")
 
 
+def check_verdict(tally):
+    switch = Switch(8)
+    long_frame = eth.with_fcs(packets.test_frame("02:00:00:00:00:01", "02:00:00:00:00:02", 2000,
+                                                 1))
+    tally.check("verdict", switch.verdict(0, long_frame, 20)[0] == "code", "code ahead of oversize")
+    tally.check("verdict", switch.verdict(0, long_frame, -1)[0] == "oversize")
+    short = eth.with_fcs(bytes(50))
+    tally.check("verdict", switch.verdict(0, short, 3)[0] == "code", "code ahead of runt")
+    tally.check("verdict", switch.verdict(0, short[:-1] + b"\x00", -1)[0] == "runt",
+                "runt ahead of FCS")
+    switch.write(reg.port_reg(1, reg.PORT_MTU), 12)
+    tally.check("verdict", switch.shadow[1][reg.PORT_MTU] == 64, "MTU write below 64")
+    switch.write(reg.port_reg(1, reg.PORT_MTU), 12000)
+    tally.check("verdict", switch.shadow[1][reg.PORT_MTU] == 9216, "MTU write above 9,216")
+
+
+def check_untag_trailer(tally):
+    tagged = packets.test_frame("02:00:00:00:00:01", "02:00:00:00:00:02", 64, 7, vid=5)
+    body = eth.untag(tagged)
+    base = tb.TimeBase(0)
+    for mode, length in ((0, 64), (1, 76), (2, 72)):
+        copy = Copy(body=body, orig_fcs=eth.fcs(tagged), trailer=mode, ptp=0, tx_comp=0,
+                    egress_speed=1, ingress_speed=1, rx_comp=0, sof_cycle=5, sof_lane8=False,
+                    device_id=3, ingress=2, untagged=True)
+        rendered = copy.render(base, 30, False)
+        tally.check("untag", len(rendered) == length and rendered[:56] == body,
+                    f"trailer mode {mode} gives {len(rendered)} bytes, expected {length}")
+    runt = Copy(body=bytes(56), orig_fcs=bytes(4), trailer=0, ptp=0, stomp=True)
+    tally.check("untag", len(runt.render(base, 30, False)) == 60, "a runt is never padded")
+
+
+def ten_gig_switch():
+    switch = Switch(8)
+    for port in range(9):
+        switch.write(reg.port_reg(port, reg.PORT_CFG), 0x22)
+    switch.write(reg.COMMIT, 1)
+    switch.write(reg.TBL_VID, 1)
+    switch.write(reg.TBL_KEY_LO, 0xEF000005)
+    switch.write(reg.TBL_MAP_LO, 0x18)
+    switch.write(reg.TBL_CMD, reg.TBL_OP_INSERT | (reg.TBL_MC << 4))
+    return switch
+
+
+def receive(switch, frame):
+    record = {"id": 1, "port": 0, "data": eth.with_fcs(frame).hex(), "code_error": -1}
+    return switch.receive(record, 1000, False, 1030)
+
+
+def check_early(tally):
+    result = receive(ten_gig_switch(), packets.multicast_frame(0xEF000005, "02:00:00:00:00:09",
+                                                               64, 1))
+    fast = sorted(copy.egress for copy in result["copies"]
+                  if copy.fixed_cycle is not None and not copy.stomp)
+    tally.check("early", fast == [3, 4], f"10G group 239.0.0.5 fast copies {fast}")
+    result = receive(ten_gig_switch(), packets.multicast_frame(0xE000006B, "02:00:00:00:00:09",
+                                                               64, 1))
+    fast = sorted(copy.egress for copy in result["copies"] if copy.fixed_cycle is not None)
+    tally.check("early", fast == list(range(1, 8)), f"10G flood to 224.0.0.107 fast {fast}")
+    result = receive(ten_gig_switch(), packets.igmp_report("02:00:00:00:00:09", 0xEF000005, 1))
+    stomped = sorted(copy.egress for copy in result["copies"]
+                     if copy.stomp and copy.fixed_cycle is not None)
+    tally.check("early", stomped == [3, 4] and len(result["copies"]) == 2
+                and result["cpu"] is not None, f"10G IGMP to 239.0.0.5 stomps {stomped}")
+    sync = bytearray(packets.ptp_sync_udp("02:00:00:00:00:03", 5, vid=4))
+    tally.check("ptp", eth.ptp_correctable(bytes(sync)))
+    sync[eth.Parsed(bytes(sync)).ptp_offset + 1] = 1
+    tally.check("ptp", not eth.ptp_correctable(bytes(sync)), "versionPTP 1 is not corrected")
+
+
 def check_tshark(tally):
     frames = []
     udp = eth.correct_ptp(packets.ptp_sync_udp("02:00:00:00:00:03", 5, correction=0x10000), 0x20000)
@@ -142,6 +211,9 @@ def main():
     check_ptp(tally)
     check_time(tally)
     check_forwarding(tally)
+    check_verdict(tally)
+    check_untag_trailer(tally)
+    check_early(tally)
     check_tshark(tally)
     print(f"model-selftest: {tally.passed} passed, {tally.failed} failed")
     return 0 if tally.failed == 0 else 1
