@@ -51,7 +51,9 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        number on each beat. Bypass beats go first, and read streams are
        admitted within a rate budget so a started stream never runs below its
        egress line rate.
-     - not covered yet
+     - top-level case ``bypass_during_read`` (a frame to an idle egress while
+       a stored 9,216-byte copy is read). The load cases of a 25G ingress
+       feeding two 10G egresses are not covered yet
    * - 4
      - The multicast fast path required an empty multicast queue, so a copy of
        frame M1 to a busy egress blocked frame M2 to an idle egress for
@@ -59,7 +61,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - high
      - Per ingress and egress counts of queued copies by class. The fast path
        to an egress needs a zero count for that class.
-     - not covered yet
+     - top-level case ``multicast_idle_busy``
    * - 5
      - An unknown unicast DA floods through the multicast queue with its copy
        to a busy egress queued. The DA is then learned on that egress, and the
@@ -69,7 +71,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - The class is the DA's. A unicast frame joins the multicast queue behind
        any queued flooded copy to its egress, and a queued flooded copy waits
        for the unicast queue to that egress to empty.
-     - not covered yet
+     - top-level cases ``diverted_order`` and ``learn_flood_order`` (the
+       address is installed by a table write, not learned)
    * - 6
      - Tables sized at exactly 8,192 and 4,096 places. Two-way cuckoo hashing
        with four-entry buckets fills to about 95 to 98%, so inserts fail near
@@ -87,7 +90,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        and the final decision stomps copies outside the final map. The limit
        of eight such groups per VID in the buckets is stated in the interface
        specification.
-     - not covered yet
+     - top-level case ``aliased_groups_10g``
    * - 8
      - 10G IGMP reports and link-local frames were forwarded early and then
        stomped, so every 224.0.0.x query or leave flooded stomped copies
@@ -97,7 +100,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        decision, delayed market data (row 16) and was removed. At 10G such
        frames forward early again, and copies outside the final map are
        stomped and counted as ``CNT_DECISION_STOMP``.
-     - not covered yet
+     - top-level case ``early_group_10g`` (the stomp counter disagrees with
+       the model, listed in ``dv/known_issues.txt``)
    * - 9
      - Port soft reset was a shadowed setting taken at a frame boundary. It
        could start mid-transfer, strand credits and hold the source's crossbar
@@ -132,7 +136,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        first. A frame read from the buffer launches at its egress only once
        224 words or its end are in the egress FIFO, so a read slowed by the
        bypass cannot underrun.
-     - unit test ``arbiter`` (``stream_budget``), fast-path part only
+     - top-level case ``bypass_during_read``, unit test ``arbiter``
+       (``stream_budget``)
    * - 13
      - A unicast frame could overtake an earlier unicast frame to the same
        egress that had been diverted to the multicast queue.
@@ -140,7 +145,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - A unicast frame is diverted to the multicast queue while any
        unicast-class copy for that egress, flooded or diverted, is still in
        that queue.
-     - not covered yet
+     - top-level case ``diverted_order``
    * - 14
      - Back-to-back 9,216-byte frames lost every second frame, because a frame
        held all its pages until its last copy left and the next one found no
@@ -163,7 +168,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - Frames to 01:00:5E:00:00:xx take the early decision like any other, and
        an IGMP frame found in the third word stomps the copies already
        launched.
-     - not covered yet
+     - top-level case ``early_group_10g``
    * - 17
      - A port leaving soft reset in the middle of a transfer could send the
        tail of a frame as a fragment with a valid FCS.
