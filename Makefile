@@ -89,7 +89,7 @@ top-cases: | test-clean
 	else \
 	  for case in $$cases; do \
 	    log=$(BUILD)/top/$$case.log; status=fail; \
-	    if $(PYTHON) -B $(TOP_DRIVER) $$case --build $(BUILD)/dv > $$log 2>&1 \
+	    if $(PYTHON) -B $(TOP_DRIVER) $$case --build $(CURDIR)/$(BUILD)/dv > $$log 2>&1 \
 	       && grep -Eq "^$$case: [1-9][0-9]* passed, 0 failed$$" $$log; then \
 	      status=pass; \
 	    fi; \

@@ -234,9 +234,10 @@ def check_wire(tally, expected, log):
         wanted = bytes(b ^ 0xFF for b in crc) if frame.error else crc
         tally.check("zlib-fcs", tail == wanted, f"port {frame.port} cycle {frame.cycle} FCS "
                     f"{tail.hex()} error {frame.error}")
+        # A long idle clears the deficit; the first frame of a port has no gap to check
+        deficit = max(0, deficits.get(frame.port, 0) + 12 - frame.gap)
+        deficits[frame.port] = deficit
         if frame.gap < 10**4:
-            deficit = max(0, deficits.get(frame.port, 0) + 12 - frame.gap)
-            deficits[frame.port] = deficit
             tally.check("gap", deficit <= DEFICIT_MAX, f"port {frame.port} cycle {frame.cycle} "
                         f"gap {frame.gap} bytes, idle deficit {deficit}")
     for kind, values in log.violations:

@@ -18,7 +18,8 @@ CASES = ("unicast_e2e", "bad_fcs_stomp", "untag_pad", "multicast_split", "speed_
          "congestion_order", "cpu_path", "register_reset", "permutation_full", "uniform_random",
          "ptp_timestamp", "reset_traffic", "early_group_10g", "untag_trailer", "fault_priority",
          "bypass_during_read", "diverted_order", "multicast_idle_busy", "learn_flood_order",
-         "aliased_groups_10g")
+         "aliased_groups_10g", "two_slow_egresses",
+         "multicast_10g_25g", "cut_25g_to_10g_and_admission")
 
 
 def source_digest(root, file_list):
@@ -113,6 +114,8 @@ def main():
     parser.add_argument("--four-state", action="store_true",
                         help="run in the four-state simulator named by TG_FOUR_STATE_SIM")
     args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+    args.root = os.path.abspath(args.root)
     if args.case == "all":
         return run_all(args)
 
