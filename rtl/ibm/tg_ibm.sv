@@ -175,25 +175,65 @@ module tg_ibm
       .decision_stomp(decision_stomp)
   );
 
-  tg_ibm_bypass u_bypass (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rx_beat_valid(rx_beat_valid),
-      .rx_beat(rx_beat),
-      .collect_enable(PORT != CPU_PORT),
-      .bypass_req(bypass_req),
-      .bypass_abandon(bypass_abandon),
-      .bypass_meta(bypass_meta),
-      .fast_grant_valid(arb_ibm_grant.valid && arb_ibm_grant.fast),
-      .fast_grant_stream(arb_ibm_grant.stream),
-      .bypass_decide(bypass_decide),
-      .bypass_stomp(bypass_stomp),
-      .bypass_collecting(bypass_collecting),
-      .bypass_active(bypass_active),
-      .bypass_stream(bypass_stream),
-      .bypass_out_valid(bypass_out_valid),
-      .bypass_out(bypass_out)
-  );
+  // Two bypass units take alternate frames. At 25G the final result of a
+  // 64-byte frame comes after its last beat, so the next header can arrive
+  // while the previous frame still waits for its grant or drains its holding
+  // FIFO. The frame that drains is done before the next one can be granted.
+  localparam int unsigned BYPASSES = 2;
+
+  logic rx_header_beat;
+  logic bypass_select_q;
+  logic bypass_target;
+  logic [BYPASSES-1:0] unit_collecting;
+  logic [BYPASSES-1:0] unit_active;
+  logic [STREAM_W-1:0] unit_stream[BYPASSES];
+  logic [BYPASSES-1:0] unit_out_valid;
+  tg_xin_t unit_out[BYPASSES];
+
+  assign rx_header_beat = rx_beat_valid && rx_beat.hdr;
+  assign bypass_target  = rx_header_beat ? !bypass_select_q : bypass_select_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_select_q <= 1'b0;
+    end else if (rx_header_beat) begin
+      bypass_select_q <= !bypass_select_q;
+    end
+  end
+
+  // The writer's requests and decisions are for the frame of the selected
+  // unit, also in the cycle a new header arrives
+  for (genvar unit = 0; unit < BYPASSES; unit++) begin : g_bypass
+    logic selected;
+
+    assign selected = (bypass_select_q == 1'(unit));
+
+    tg_ibm_bypass u_bypass (
+        .clk(clk),
+        .rst_n(rst_n),
+        .rx_beat_valid(rx_beat_valid && (bypass_target == 1'(unit))),
+        .rx_beat(rx_beat),
+        .collect_enable(PORT != CPU_PORT),
+        .bypass_req(bypass_req && selected),
+        .bypass_abandon(bypass_abandon && selected),
+        .bypass_meta(bypass_meta),
+        .fast_grant_valid(arb_ibm_grant.valid && arb_ibm_grant.fast),
+        .fast_grant_stream(arb_ibm_grant.stream),
+        .bypass_decide(bypass_decide && selected),
+        .bypass_stomp(bypass_stomp),
+        .bypass_collecting(unit_collecting[unit]),
+        .bypass_active(unit_active[unit]),
+        .bypass_stream(unit_stream[unit]),
+        .bypass_out_valid(unit_out_valid[unit]),
+        .bypass_out(unit_out[unit])
+    );
+  end
+
+  assign bypass_collecting = unit_collecting[bypass_select_q];
+  assign bypass_active = |unit_active;
+  assign bypass_stream = unit_active[1] ? unit_stream[1] : unit_stream[0];
+  assign bypass_out_valid = |unit_out_valid;
+  assign bypass_out = unit_out_valid[1] ? unit_out[1] : unit_out[0];
 
   tg_ibm_queues u_queues (
       .clk(clk),

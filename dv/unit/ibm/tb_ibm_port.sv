@@ -100,6 +100,7 @@ module tb_ibm_port #(
   // Traffic settings of the running phase
   int cycle;
   bit pace_line_rate;
+  bit late_result;
   int percent_room;
   int percent_grant;
   int percent_fast_keep;
@@ -465,7 +466,9 @@ module tb_ibm_port #(
     rx_beat = beat;
     tx_frame.beats.push_back(beat);
     tx_frame.beat_cycle.push_back(cycle);
-    if (beat.sop) begin
+    if (beat.sop && late_result) begin
+      fwd_first_cycle = -1;
+    end else if (beat.sop) begin
       fwd_first_cycle = cycle + (chance(70) ? 2 : 3);
       fwd_final_cycle = tx_frame.has_early ? fwd_first_cycle + rnd_range(1, 10) : -1;
     end
@@ -476,6 +479,11 @@ module tb_ibm_port #(
     tx_frame.eop_cycle = cycle;
     tx_frame = null;
     tx_gap = pace_line_rate ? 1 : rnd_range(1, 6);
+    // The 25G result of a short frame can come after its end beat, one cycle
+    // before the next header
+    if (late_result) begin
+      fwd_first_cycle = cycle + 1;
+    end
   endtask
 
   task automatic start_frame();
@@ -682,6 +690,7 @@ module tb_ibm_port #(
     cfg.cut_through = cut_through;
     cfg.mtu = LEN_W'(mtu);
     pace_line_rate = 1'b0;
+    late_result = 1'b0;
     percent_room = 80;
     percent_grant = 60;
     percent_fast_keep = 85;
@@ -894,6 +903,32 @@ module tb_ibm_port #(
     check(count_drop_admission == base_admission, "jumbo refused admission");
   endtask
 
+  // Back-to-back 64-byte frames at 25G whose result comes after the end beat,
+  // so each header arrives while the previous frame waits for its grant
+  task automatic phase_late_result(input int count);
+    setup_phase("late_result_25g", 1'b1, 1'b1, 1518);
+    begin_counts();
+    pace_line_rate = 1'b1;
+    late_result = 1'b1;
+    percent_fast_keep = 100;
+    percent_room = 100;
+    egress_fast_map[3] = 1'b1;
+    egress_fast_map[4] = 1'b1;
+    for (int index = 0; index < count; index++) begin
+      void'(new_frame(64, NUM_XPORTS'(1) << (3 + index % 2), 1'b0, 1'b0, 1'b0));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    end_phase();
+    for (int index = checked_frames; index < frames.size(); index++) begin
+      check(frames[index].admitted && frames[index].launched == frames[index].final_map, $sformatf(
+            "late result frame %0d launched %h, expected %h",
+            index,
+            frames[index].launched,
+            frames[index].final_map
+            ));
+    end
+  endtask
+
   task automatic phase_cpu_limit(input int count);
     setup_phase("cpu_limit", 1'b1, 1'b1, 1518);
     begin_counts();
@@ -996,6 +1031,7 @@ module tb_ibm_port #(
       phase_jumbo_admission(PAGES - NEED_JUMBO);
       phase_jumbo_admission(PAGES - NEED_JUMBO + 1);
       phase_jumbo_bypass(8);
+      phase_late_result(40);
       phase_cpu_limit(20);
       phase_random("resets_25g", 1'b1, 1'b1, 500, 1'b1, 60);
       phase_random("resets_10g", 1'b0, 1'b1, 300, 1'b1, 20);
