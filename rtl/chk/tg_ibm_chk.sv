@@ -38,6 +38,7 @@ module tg_ibm_chk
     input logic grant_fast,
     input logic [NUM_XPORTS-1:0] grant_map,
     input logic start_valid,
+    input logic [1:0] bypass_unit_valid,
     input logic start_empty,
     input logic [PAGE_W-1:0] start_frame,
     input logic [NUM_XPORTS-1:0] start_map
@@ -216,6 +217,10 @@ module tg_ibm_chk
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) order_ok);
 
+  // The two bypass units take alternate frames and never share a cycle
+  a_bypass_units_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(&bypass_unit_valid));
+
 endmodule
 
 bind tg_ibm tg_ibm_chk u_ibm_chk (
@@ -242,6 +247,7 @@ bind tg_ibm tg_ibm_chk u_ibm_chk (
     .enq_valid(enq.valid),
     .enq_frame(enq.frame),
     .enq_class(enq.mc_class),
+    .bypass_unit_valid(unit_out_valid),
     .fast_req_valid(ibm_arb_fast_req.valid),
     .fast_req_class(ibm_arb_fast_req.mc_class),
     .grant_valid(arb_ibm_grant.valid),
