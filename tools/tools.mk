@@ -56,3 +56,29 @@ synth:
 	@cat $(SYNTH_DIR)/timing.txt $(SYNTH_DIR)/cells.txt > $(SYNTH_DIR)/report.txt
 	@grep -E 'FLOW-040' $(SYNTH_DIR)/report.txt
 	@echo "synth: report in $(SYNTH_DIR)/report.txt"
+
+# Four-state runs
+#
+# A few top-level cases in the four-state simulator, each started from a
+# random two-state state of the whole switch drawn from the case's seed.
+
+FOUR_STATE_SIM := poppy sim {files} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module $(TOP)
+FOUR_STATE_CASES ?= untag_pad bad_fcs_stomp reset_traffic cpu_path register_reset
+FOUR_STATE_SEED ?= 3
+
+.PHONY: four-state
+four-state:
+	@mkdir -p $(BUILD)/four-state
+	@command -v poppy > /dev/null || { echo "four-state: poppy not found"; exit 1; }
+	@failed=0; \
+	for case in $(FOUR_STATE_CASES); do \
+	  log=$(BUILD)/four-state/$$case.log; \
+	  if TG_FOUR_STATE_SIM="$(FOUR_STATE_SIM)" $(PYTHON) -B dv/scripts/run_top.py $$case \
+	       --four-state --seed $(FOUR_STATE_SEED) --build $(CURDIR)/$(BUILD)/four-state > $$log 2>&1 \
+	     && grep -Eq "^$$case: [1-9][0-9]* passed, 0 failed$$" $$log; then \
+	    echo "four-state/$$case: pass"; \
+	  else \
+	    echo "four-state/$$case: fail (log $$log)"; tail -n 5 $$log; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ]
