@@ -896,6 +896,75 @@ module tb_arbiter;
     end_test("regrant_gap");
   endtask
 
+  // Normal-path multicast to idle egresses of one speed
+  task automatic test_multicast_normal();
+    int ingress;
+    int grants;
+    int stream_count;
+    int picked;
+    logic [N-1:0] wanted;
+    logic [N-1:0] seen_map;
+    begin_test("multicast_normal");
+    quiet_settings();
+    enable_want = '1;
+    len_min = 60;
+    len_max = 60;
+    for (int round = 0; round < 4; round++) begin
+      bit fast_speed;
+      fast_speed = round[0];
+      speed_want = fast_speed ? '1 : '0;
+      ingress = $urandom_range(N - 2, 0);
+      wanted = '0;
+      picked = 0;
+      while (picked < 3 + round) begin
+        int e;
+        e = $urandom_range(N - 2, 0);
+        if (e != ingress && !wanted[e]) begin
+          wanted[e] = 1'b1;
+          picked++;
+        end
+      end
+      step();
+      for (int e = 0; e < n_ports; e++) begin
+        if (wanted[e]) begin
+          pend_mc[ingress][e] = 1'b1;
+          pend_since_mc[ingress][e] = cyc;
+        end
+      end
+
+      grants = 0;
+      seen_map = '0;
+      stream_count = 0;
+      for (int k = 0; k < 8; k++) begin
+        step();
+        if (arb_ibm_grant[ingress].valid) begin
+          grants++;
+          seen_map |= arb_ibm_grant[ingress].port_map;
+          if (arb_ibm_grant[ingress].fast || !arb_ibm_grant[ingress].mc)
+            fail($sformatf("round %0d: grant to %0d is not normal multicast", round, ingress));
+        end
+        if (busy_streams(ingress) > stream_count) stream_count = busy_streams(ingress);
+      end
+      if (grants != 1 || seen_map != wanted) begin
+        fail($sformatf(
+             "round %0d: ingress %0d got %0d grants for egresses %h, expected one for %h",
+             round,
+             ingress,
+             grants,
+             seen_map,
+             wanted
+             ));
+      end
+      if (stream_count != 1)
+        fail($sformatf("round %0d: %0d streams busy, expected 1", round, stream_count));
+      for (int e = 0; e < n_ports; e++) begin
+        if (pend_mc[ingress][e]) fail($sformatf("round %0d: copy to %0d not granted", round, e));
+      end
+      drain();
+    end
+    end_test("multicast_normal");
+  endtask
+
   task automatic run_tests();
     test_fast_single();
     test_fast_vs_normal();
@@ -904,6 +973,7 @@ module tb_arbiter;
     test_regrant_gap();
     test_full_contention();
     test_random();
+    test_multicast_normal();
   endtask
 
 endmodule

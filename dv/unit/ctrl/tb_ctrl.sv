@@ -1078,6 +1078,90 @@ module tb_ctrl;
     end
   endtask
 
+  function automatic logic [31:0] draw_value(input reg_kind_e kind);
+    logic [31:0] value;
+    value = rnd();
+    if (kind == KIND_MTU) value[13:0] = 14'(rnd_range(64, 9216));
+    return value;
+  endfunction
+
+  // Narrow fields cannot all differ, so only fields of 8 bits or more count
+  function automatic bit fields_differ(input logic [31:0] first, input logic [31:0] second,
+                                       input logic [31:0] mask);
+    int width;
+    width = $countones(mask);
+    return width < 8 || (first & mask) != (second & mask);
+  endfunction
+
+  function automatic logic [31:0] value_after_write(input reg_desc_t desc,
+                                                    input logic [31:0] value);
+    case (desc.kind)
+      KIND_RW, KIND_PORT_CTRL, KIND_PPS_CTRL: return value & desc.mask;
+      KIND_MTU: return clamp_mtu(value);
+      KIND_RO: return desc.reset_value;
+      // Step registers read the snapshot side, still zero after reset
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic int reg_index(input logic [REG_ADDR_W-1:0] addr);
+    foreach (regs[index]) if (regs[index].addr == addr) return index;
+    return -1;
+  endfunction
+
+  // Each register written with its own value, then every one read back
+  task automatic test_write_isolation();
+    logic [31:0] value[$];
+    int unsigned prior_steps;
+    int sec_lo;
+    int sec_hi;
+    int ns;
+
+    tb_stat = '0;
+    apply_reset();
+
+    // Values apart in every field that a stray write could reach
+    foreach (regs[index]) begin
+      logic [31:0] candidate;
+      bit apart;
+      candidate = 32'h0;
+      if (regs[index].kind != KIND_WO) begin
+        do begin
+          candidate = draw_value(regs[index].kind);
+          apart = 1'b1;
+          for (int other = 0; other < index; other++) begin
+            if (regs[other].kind == KIND_WO) continue;
+            if (!fields_differ(candidate, value[other], regs[index].mask)) apart = 1'b0;
+            if (!fields_differ(candidate, value[other], regs[other].mask)) apart = 1'b0;
+          end
+        end while (!apart);
+      end
+      value.push_back(candidate);
+    end
+
+    foreach (regs[index]) begin
+      if (regs[index].kind != KIND_WO) write_ok(regs[index].addr, value[index]);
+    end
+
+    foreach (regs[index]) begin
+      read_expect(regs[index].addr, value_after_write(regs[index], value[index]), {
+                  "after writing every register, ", regs[index].name});
+    end
+
+    // The write side of the step registers shows only in a step
+    sec_lo = reg_index(REG_TB_SEC_LO);
+    sec_hi = reg_index(REG_TB_SEC_HI);
+    ns = reg_index(REG_TB_NS);
+    prior_steps = step_pulses;
+    write_ok(REG_TB_CTRL, 32'h2);
+    next_cycle();
+    check(step_pulses == prior_steps + 1, "step after writing every register did not pulse once");
+    check(
+        seen_tb_ctl.step_sec == {value[sec_hi][15:0], value[sec_lo]} &&
+            seen_tb_ctl.step_ns == value[ns],
+        "step value after writing every register");
+  endtask
+
   initial begin : main
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1119,6 +1203,7 @@ module tb_ctrl;
     test_reset_mid_traffic();
     test_wide_counters();
     test_soft_reset();
+    test_write_isolation();
 
     $display("ctrl: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
