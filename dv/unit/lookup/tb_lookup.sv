@@ -11,6 +11,7 @@ module tb_lookup;
   localparam int unsigned UC_FILL = 8192;
   localparam int unsigned MC_FILL = 4096;
   localparam int unsigned FILL_VIDS = 8;
+  localparam logic [11:0] TAGGED_VID = 12'd50;
 
   // Frame kinds
   localparam int unsigned K_RAW = 0;
@@ -1380,6 +1381,82 @@ module tb_lookup;
     close_test("sa_drop");
   endtask
 
+  // Tagged 10G frames whose DA sits in the tag VID only, so a tag missed in
+  // the first word would show in the early map, VID and untag map
+  task automatic test_tagged_early();
+    tg_tbl_status_e status;
+    logic [NUM_XPORTS-1:0] members;
+    logic [47:0] macs[$];
+    int unsigned sent;
+    int unsigned sent_long;
+    int unsigned frames_before;
+    int unsigned early_before;
+
+    members = ALL_PORTS;
+    members[1] = 1'b0;
+    members[5] = 1'b0;
+    vlan_write(TAGGED_VID, members, NUM_XPORTS'(32'h5555_5555));
+    for (int unsigned port = 0; port < NUM_PORTS; port++) port_cfg[port].learn_en = 1'b0;
+
+    // Entries in the tag VID only
+    while (macs.size() < 16) begin
+      logic [47:0] mac;
+      int unsigned port;
+      mac  = rand_unicast_mac();
+      port = rand_below(NUM_XPORTS);
+      if (uc_model.exists({TAGGED_VID, mac})) continue;
+      uc_insert(TAGGED_VID, mac, port, 1'b1, status);
+      if (status != TBL_OK) begin
+        fail($sformatf("insert into VID %0d: status %0d", TAGGED_VID, status));
+        continue;
+      end
+      macs.push_back(mac);
+    end
+
+    // Unicast to the entries and broadcast. The 16-byte runts end exactly at
+    // the tag, the one length where the parser sees the tag in its last bytes.
+    frames_before = frames_checked;
+    early_before = early_checked;
+    sent = 0;
+    sent_long = 0;
+    model_checks_early = 1;
+    for (int unsigned round = 0; round < 8; round++) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        frame_t frame;
+        int unsigned pick;
+        if (port_is_25g(port) || !members[port]) continue;
+        pick = rand_below(macs.size());
+        if (uc_model.exists({port_vid[port], macs[pick]})) begin
+          fail("tagged test DA also installed in the port VID");
+        end
+        frame = base_frame(macs[pick], TAGGED_VID, port);
+        if (round == 7) frame.da = '1;
+        frame.is_tagged = 1;
+        if (round % 4 == 3 && round != 7) begin
+          frame.len = 16;
+          frame.err = 1;
+        end else begin
+          sent_long++;
+        end
+        tx_q[port].push_back(frame);
+        sent++;
+      end
+      wait_idle();
+    end
+
+    if (frames_checked - frames_before != sent) begin
+      fail($sformatf(
+           "%0d tagged frames sent, %0d results checked", sent, frames_checked - frames_before));
+    end
+    if (early_checked - early_before < sent_long) begin
+      fail($sformatf(
+           "%0d early results for %0d tagged 10G frames", early_checked - early_before, sent_long));
+    end
+    $display("  tagged early: %0d frames on 10G ports, %0d early results", sent,
+             early_checked - early_before);
+    close_test("tagged_early");
+  endtask
+
   // Top
   int unsigned seed;
 
@@ -1437,6 +1514,7 @@ module tb_lookup;
     test_learning();
     test_aging();
     test_sa_drop();
+    test_tagged_early();
 
     $display("  SA lookups dropped %0d, learn requests dropped %0d", sa_drops, learn_drops);
     if (pair_waits == 0) begin
