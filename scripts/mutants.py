@@ -236,6 +236,15 @@ def run_mutant(row):
             return "timed out", name
         if outcome == "fail":
             return "killed", name
+    proof = ROOT / "dv/mutants/equiv" / f"{row['id']}.ys"
+    if proof.exists():
+        # A survivor with an equivalence script is proved against the base tree
+        log = tree / "build/equiv.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        with log.open("w") as out:
+            code = subprocess.run(["yosys", "-q", "-s", str(proof)], cwd=tree, stdout=out,
+                                  stderr=subprocess.STDOUT).returncode
+        return ("proved equivalent", "equivalence") if code == 0 else ("survived", row["test"])
     return "survived", row["test"]
 
 
