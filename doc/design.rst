@@ -243,7 +243,14 @@ A stored copy read at a 10G egress's pace would hold a single crossbar input
 for about 400 cycles, so each ingress drives up to four streams into its
 crossbar input at once, interleaved word by word. The bypass, when active, is
 one of them and its beats always go first, and the words that arrived before
-the grant wait in a short holding FIFO. Each read stream sends a header beat
+the grant wait in an eight-beat holding FIFO. Each ingress has two bypass
+units that take alternate frames. At 25G the lookup result of a 64-byte frame
+appears only after its last beat, and the next frame's header can arrive a
+cycle later, while the first unit still waits for its grant or drains its
+holding FIFO. With one unit that second frame would miss the fast path and
+leave 7 to 13 cycles late. The two units never send in the same cycle, because
+a frame's holding FIFO is empty by about SOF + 17 and the next frame can be
+granted no earlier than its own SOF + 9. Each read stream sends a header beat
 and then data, never ahead of the writer, and is paced by credits from its
 egress FIFOs. A read stream is admitted only while the line rates of the
 ingress's active read streams add up to at most 37.5 Gb/s, which leaves room
