@@ -82,3 +82,30 @@ four-state:
 	  fi; \
 	done; \
 	[ $$failed -eq 0 ]
+
+# One unit alone
+#
+# make synth-unit UNIT=tg_arbiter [SIZE=32] synthesizes one module of the
+# SIZE-port build with its parameters at their defaults, against the same
+# libraries and constraints, so a unit's paths can be timed in minutes.
+# Its ports are budgeted as the switch's pins are, which is pessimistic for
+# a port that is a register inside the switch.
+
+UNIT ?= tg_switch
+SIZE ?= 32
+SYNTH_UNIT_DIR := $(BUILD)/synth-unit/$(UNIT)-$(SIZE)
+
+.PHONY: synth-unit
+synth-unit:
+	@mkdir -p $(SYNTH_UNIT_DIR)
+	@command -v $(GATESYN) > /dev/null || { echo "synth-unit: $(GATESYN) not found"; exit 1; }
+	@for lib in $(SYNTH_LIBS); do [ -f $$lib ] || { echo "synth-unit: $$lib missing"; exit 1; }; done
+	$(GATESYN) --top $(UNIT) --threads $(SYNTH_THREADS) --same-polarity -D TG_RAM_MACROS \
+	  $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/$(TOP).sdc -f rtl/$(TOP)_$(SIZE).f \
+	  -o $(SYNTH_UNIT_DIR)/$(UNIT).v --stat $(SYNTH_UNIT_DIR)/cells.txt > $(SYNTH_UNIT_DIR)/synth.log 2>&1 \
+	  || { tail -n 40 $(SYNTH_UNIT_DIR)/synth.log; exit 1; }
+	@grep -E 'FLOW-04[0-6]' $(SYNTH_UNIT_DIR)/synth.log > $(SYNTH_UNIT_DIR)/timing.txt \
+	  || { echo "synth-unit: no timing estimate in $(SYNTH_UNIT_DIR)/synth.log"; exit 1; }
+	@cat $(SYNTH_UNIT_DIR)/timing.txt $(SYNTH_UNIT_DIR)/cells.txt > $(SYNTH_UNIT_DIR)/report.txt
+	@grep -E 'FLOW-04[0-6]' $(SYNTH_UNIT_DIR)/report.txt
+	@echo "synth-unit: report in $(SYNTH_UNIT_DIR)/report.txt"
