@@ -93,8 +93,8 @@ package tg_pkg;
   // Egress FIFO: room is asserted while this many words are free beyond
   // all that may be in flight towards it
   localparam int unsigned EGRESS_ROOM_WORDS = 8;
-  // A frame read from the buffer launches once this many words or its end
-  // are in the egress FIFO
+  // A frame read from the buffer launches once its prefill_words (set by the
+  // reader per frame, at most this many) or its end are in the egress FIFO
   localparam int unsigned EGRESS_FIFO_WORDS = 256;
   localparam int unsigned EGRESS_PREFILL_WORDS = 224;
 
@@ -159,6 +159,7 @@ package tg_pkg;
     logic cut;
     tg_speed_e src_speed;
     logic [CYCLE_W-1:0] sof_cycle;
+    logic [WORD_CNT_W-1:0] prefill_words;
     logic [NUM_XPORTS-1:0] untag_map;
     tg_cpu_reason_e cpu_reason;
     logic [VID_W-1:0] vid;
@@ -182,6 +183,7 @@ package tg_pkg;
     logic cut;
     tg_speed_e src_speed;
     logic [CYCLE_W-1:0] sof_cycle;
+    logic [WORD_CNT_W-1:0] prefill_words;
     tg_cpu_reason_e cpu_reason;
     logic [VID_W-1:0] vid;
     tg_beat_t beat;

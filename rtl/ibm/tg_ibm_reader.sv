@@ -306,6 +306,7 @@ module tg_ibm_reader
         stream_meta_q[stream_start.stream].cut <= stream_start.cut;
         stream_meta_q[stream_start.stream].src_speed <= meta.speed;
         stream_meta_q[stream_start.stream].sof_cycle <= meta.sof_cycle;
+        stream_meta_q[stream_start.stream].prefill_words <= WORD_CNT_W'(EGRESS_PREFILL_WORDS);
         stream_meta_q[stream_start.stream].untag_map <= meta.untag_map;
         stream_meta_q[stream_start.stream].cpu_reason <= meta.cpu_reason;
         stream_meta_q[stream_start.stream].vid <= meta.vid;

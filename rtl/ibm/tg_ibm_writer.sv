@@ -192,6 +192,7 @@ module tg_ibm_writer
     bypass_meta.cut = 1'b1;
     bypass_meta.src_speed = cur_speed_q;
     bypass_meta.sof_cycle = cur_sof_cycle_q;
+    bypass_meta.prefill_words = '0;
     bypass_meta.untag_map = fwd.untag_map;
     bypass_meta.cpu_reason = fwd.cpu_reason;
     bypass_meta.vid = fwd.vid;

@@ -24,6 +24,7 @@ module tg_xbar_out
     logic cut;
     tg_speed_e src_speed;
     logic [CYCLE_W-1:0] sof_cycle;
+    logic [WORD_CNT_W-1:0] prefill_words;
     tg_cpu_reason_e cpu_reason;
     logic [VID_W-1:0] vid;
     tg_beat_t beat;
@@ -56,6 +57,7 @@ module tg_xbar_out
             group_payload[g].cut = ibm_xbar_beat[g*GROUP_SIZE+k].meta.cut;
             group_payload[g].src_speed = ibm_xbar_beat[g*GROUP_SIZE+k].meta.src_speed;
             group_payload[g].sof_cycle = ibm_xbar_beat[g*GROUP_SIZE+k].meta.sof_cycle;
+            group_payload[g].prefill_words = ibm_xbar_beat[g*GROUP_SIZE+k].meta.prefill_words;
             group_payload[g].cpu_reason = ibm_xbar_beat[g*GROUP_SIZE+k].meta.cpu_reason;
             group_payload[g].vid = ibm_xbar_beat[g*GROUP_SIZE+k].meta.vid;
             group_payload[g].beat = ibm_xbar_beat[g*GROUP_SIZE+k].beat;
@@ -128,6 +130,7 @@ module tg_xbar_out
     xbar_egress_beat.cut = out_payload_s2.cut;
     xbar_egress_beat.src_speed = out_payload_s2.src_speed;
     xbar_egress_beat.sof_cycle = out_payload_s2.sof_cycle;
+    xbar_egress_beat.prefill_words = out_payload_s2.prefill_words;
     xbar_egress_beat.cpu_reason = out_payload_s2.cpu_reason;
     xbar_egress_beat.vid = out_payload_s2.vid;
     xbar_egress_beat.beat = out_payload_s2.beat;
