@@ -524,29 +524,96 @@ Time base
 ~~~~~~~~~
 
 The time of day has 48-bit seconds, 32-bit nanoseconds and a 32-bit fraction of
-a nanosecond. Each cycle it advances by ``TB_INCR_NS`` plus
-``TB_INCR_FRAC`` x 2\ :sup:`-32` ns, and the nanoseconds wrap into the
-seconds at 10\ :sup:`9`. A free-running time in units of 2\ :sup:`-16` ns (48
-bits, wrapping) advances by the same increment and is never stepped or
-adjusted. Both are zero at the block reset and advance every cycle after it.
-Every port sees the same time in the same cycle, the time of that cycle, so a
-testbench can take the origin from one snapshot.
+a nanosecond. Each cycle it advances by the increment, ``TB_INCR_NS`` plus
+``TB_INCR_FRAC`` x 2\ :sup:`-32` ns, and the nanoseconds wrap into the seconds
+at 10\ :sup:`9`. A free-running time advances by the same increment and is
+never stepped or adjusted, so residence times are unaffected by a step or an
+adjust.
 
-The CPU can step the time of day, add a signed offset to it and take a
-snapshot of it (``TB_CTRL``). A step sets seconds and nanoseconds and clears
-the fraction. A step to 10\ :sup:`9` ns or more is ignored. An adjust adds
-``TB_ADJUST_NS`` as a signed count of nanoseconds, carrying into or borrowing
-from the seconds, and an offset of a second or more either way is ignored.
-Step, adjust and a change of the increment take effect a few cycles after the
-register write, all in the same update, and never change the free-running
-time, so residence times are unaffected.
+Cycles are numbered as the testbench samples them: a signal is high in cycle
+``n`` when it is high at the clock edge that ends cycle ``n``, and a register
+loaded at that edge shows its new value in cycle ``n + 1``.
 
-A rising edge of ``pps_in`` is captured with the time of day of the cycle in
-which the synchronizer first registered it, in ``TB_PPS_SEC_*``, ``TB_PPS_NS``
-and ``TB_PPS_FRAC``, and sets the capture-valid bit. A level that is already
-high when reset ends is not an edge. When enabled, ``pps_out`` is asserted from
-the first cycle of each second of the time of day for ``TB_PPS_CTRL[31:16]``
-cycles (one cycle for 0).
+Let ``r`` be the first cycle in which ``rst_n`` is high. The logic leaves reset
+in cycle ``r + 2``, and in that cycle the time of day and the free-running time
+are both exactly zero. With ``F(n)`` a count of 2\ :sup:`-32` ns, ``F(r + 2)``
+is 0 and ``F(n) = F(n - 1) + I(n)``, where ``I(n)`` is the increment in force
+for cycle ``n`` in 2\ :sup:`-32` ns. Then:
+
+* the free-running time of cycle ``n`` is ``floor(F(n) / 2^16) mod 2^48`` in
+  units of 2\ :sup:`-16` ns;
+* without steps or adjusts, the time of day of cycle ``n`` is ``F(n)`` split
+  into seconds, nanoseconds and fraction, with ``F(n) mod 2^32`` as the
+  fraction;
+* a timestamp carries the top 16 bits of the fraction, truncated.
+
+Every port, the ingress and departure stamps, the snapshot and the 1PPS capture
+use the time of day and free-running time of the current cycle, exactly as
+above. The time base runs ahead of its distribution registers by their depth,
+so no port sees the time late.
+
+Step, adjust and increment
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A register write is timed from its write cycle ``w``, the cycle in which the
+later of its address and data handshakes completes at the AXI4-Lite pins (the
+cycle of both when they complete together). The register takes the data at the
+end of cycle ``w + 1``, and ``s_axil_bvalid`` is first high in cycle ``w + 2``.
+
+A step, an adjust and an increment change all act on the time of cycle
+``w + 8``. The time of cycle ``w + 7`` is not affected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - write
+     - effect
+   * - ``TB_CTRL[1]``, step
+     - the time of day of cycle ``w + 8`` is ``TB_SEC_HI``:``TB_SEC_LO``
+       seconds and ``TB_NS`` nanoseconds with a zero fraction, and counting
+       goes on from there. A step to 10\ :sup:`9` ns or more is ignored.
+   * - ``TB_CTRL[2]``, adjust
+     - the time of day of cycle ``w + 8`` is that of cycle ``w + 7``, plus
+       ``I(w + 8)``, plus ``TB_ADJUST_NS`` as a signed count of nanoseconds,
+       carrying into or borrowing from the seconds. An offset of 10\ :sup:`9`
+       ns or more either way is ignored.
+   * - ``TB_INCR_NS`` or ``TB_INCR_FRAC``
+     - ``I(n)`` takes the new value for every ``n`` from ``w + 8`` on, for the
+       time of day and the free-running time alike. The two registers are
+       separate writes, each timed from its own write cycle.
+   * - ``TB_CTRL[0]``, snapshot
+     - ``TB_SEC_LO``, ``TB_SEC_HI``, ``TB_NS`` and ``TB_FRAC`` read back the
+       time of day of cycle ``w + 1``, with the whole 32-bit fraction.
+
+A step or adjust uses the argument registers as they stand when ``TB_CTRL`` is
+written, so the arguments are written first. For example, a step written with
+``w = 1000`` to 5 s and 999,999,998 ns at the reset increment gives
+5.999999998 s in cycle 1008, 6.000000001103 s in cycle 1009 (the first cycle
+of second 6) and 6.000000004206 s in cycle 1010.
+
+1PPS
+~~~~
+
+A rising edge of ``pps_in`` is a cycle ``c`` in which ``pps_in`` is high while
+it was low in cycle ``c - 1``, with ``c - 1`` no earlier than ``r + 2``. A
+level that is already high when reset ends is therefore not an edge. The input
+passes a two-flop synchronizer, and the capture takes those two cycles back
+out: ``TB_PPS_SEC_*``, ``TB_PPS_NS`` and ``TB_PPS_FRAC`` hold the time of day
+of cycle ``c`` with the whole fraction. They and the capture-valid bit
+(``TB_PPS_CTRL[1]``) show the new capture from cycle ``c + 4``. A later edge
+overwrites the capture.
+
+A cycle ``m`` starts a second when its seconds are one more than those of cycle
+``m - 1`` because the nanoseconds passed 10\ :sup:`9`, by counting or by a
+positive adjust. A step never starts a second, even one that lands on 0 ns,
+and neither does a negative adjust. When ``TB_PPS_CTRL[0]`` is set in cycle
+``m - 1``, ``pps_out`` rises in cycle ``m`` and stays high for ``W`` cycles,
+``m`` to ``m + W - 1``, where ``W`` is ``TB_PPS_CTRL[31:16]`` in cycle ``m - 1``
+(1 for 0). A second that starts during a pulse starts a new pulse there. A
+write of ``TB_PPS_CTRL`` with write cycle ``w`` is in force from cycle
+``w + 2``, so clearing the enable takes ``pps_out`` low from cycle ``w + 3``,
+ending a pulse early. ``pps_out`` is low in reset and until enabled.
 
 Ingress stamp
 ~~~~~~~~~~~~~
@@ -743,8 +810,10 @@ and every other address, unaligned ones included, answers SLVERR, with read
 data 0 and no effect for a write. Byte strobes are honoured, so a write changes
 only the bytes whose ``wstrb`` bit is set. Fields that are read-only, and the
 bits of a register that no field uses, ignore writes and read as 0. Write-only
-registers read as 0. Plain registers answer a read in the cycle after the
-address is taken, and counters a few cycles later.
+registers read as 0. A read of a plain register whose address handshake is in
+cycle ``a`` returns the value the register holds in cycle ``a + 1``, with
+``s_axil_rvalid`` first high in cycle ``a + 3``. Counters answer a few cycles
+later.
 
 Registers
 ~~~~~~~~~
