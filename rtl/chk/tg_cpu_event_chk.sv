@@ -10,14 +10,14 @@ module tg_cpu_event_chk
     input logic [COUNT_W-1:0] count_q,
     input logic offered,
     input logic push,
-    input logic soft_reset
+    input logic port_stopped
 );
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= DEPTH)
   else $error("event queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      offered && !push |-> soft_reset || 32'(count_q) == DEPTH)
+      offered && !push |-> port_stopped || 32'(count_q) == DEPTH)
   else $error("event dropped with room in the queue");
 
 endmodule
@@ -31,5 +31,5 @@ bind tg_cpu_event_queue tg_cpu_event_chk #(
     .count_q(count_q),
     .offered(offered),
     .push(push),
-    .soft_reset(soft_reset)
+    .port_stopped(port_stopped)
 );

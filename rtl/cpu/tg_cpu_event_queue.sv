@@ -7,7 +7,7 @@ module tg_cpu_event_queue
     input logic clk,
     input logic rst_n,
 
-    input logic soft_reset,
+    input logic port_stopped,
 
     input tg_event_t lookup_cpu_event,
     output logic cpu_lookup_event_ready,
@@ -31,10 +31,10 @@ module tg_cpu_event_queue
   logic pop;
 
   // Every offered event is taken. It is dropped and counted when the queue is
-  // full or the port is held in soft reset.
+  // full or the port is stopped.
   assign cpu_lookup_event_ready = rst_n;
   assign offered = lookup_cpu_event.valid && cpu_lookup_event_ready;
-  assign push = offered && !soft_reset && (32'(count_q) < DEPTH);
+  assign push = offered && !port_stopped && (32'(count_q) < DEPTH);
   assign pop = event_pop && event_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin

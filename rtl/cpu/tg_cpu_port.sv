@@ -69,6 +69,7 @@ module tg_cpu_port
   logic event_valid;
   tg_event_t event_head;
   logic event_pop;
+  logic port_stopped;
   // The overflow pulse has no counter and is watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic overflow_drop;
@@ -110,12 +111,14 @@ module tg_cpu_port
       .overflow_drop(overflow_drop)
   );
 
+  assign port_stopped = !ctl.enable || ctl.soft_reset;
+
   tg_cpu_event_queue #(
       .DEPTH(EVENT_DEPTH)
   ) u_event_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .soft_reset(ctl.soft_reset),
+      .port_stopped(port_stopped),
       .lookup_cpu_event(lookup_cpu_event),
       .cpu_lookup_event_ready(cpu_lookup_event_ready),
       .event_valid(event_valid),

@@ -794,6 +794,32 @@ module tb_cpu_port;
     check(frames_delivered == delivered_before + 1, "frame in soft reset not discarded");
   endtask
 
+  // Events offered while the port is disabled or in soft reset are dropped,
+  // and those queued before the stop are still delivered
+  task automatic test_stopped_events();
+    int unsigned dropped_before;
+    int unsigned delivered_before;
+    drain_all();
+    dropped_before = events_dropped;
+    delivered_before = events_delivered;
+    event_burst = 2;
+    while (event_burst > 0) next_cycle();
+    repeat (2) next_cycle();
+    for (int stop = 0; stop < 2; stop++) begin
+      if (stop == 0) ctl.enable = 1'b0;
+      else ctl.soft_reset = 1'b1;
+      next_cycle();
+      event_burst = 3;
+      while (event_burst > 0) next_cycle();
+      repeat (2) next_cycle();
+      ctl = '{enable: 1'b1, soft_reset: 1'b0};
+    end
+    drain_all();
+    check(events_dropped == dropped_before + 6, $sformatf(
+          "events offered to a stopped port: %0d dropped of 6", events_dropped - dropped_before));
+    check(events_delivered == delivered_before + 2, "events queued before a stop not delivered");
+  endtask
+
   // Block reset in the middle of traffic both ways; the port takes nothing in
   // reset or before init, then works from the first cycle it may
   task automatic test_reset_mid_traffic();
@@ -917,6 +943,7 @@ module tb_cpu_port;
     test_pages_short();
     test_stall();
     test_soft_reset();
+    test_stopped_events();
     test_reset_mid_traffic();
 
     // Drain and account
