@@ -30,8 +30,8 @@ module tg_cpu_port_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !ibm_cpu_init_done || ctl.soft_reset |-> !s_axis_tready)
-  else $error("inject stream ready before init or in soft reset");
+      !ibm_cpu_init_done || !ctl.enable || ctl.soft_reset |-> !s_axis_tready)
+  else $error("inject stream ready before init or while stopped");
 
   // CPU stream holds until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -95,4 +95,19 @@ module tg_cpu_port_chk
 
 endmodule
 
-bind tg_cpu_port tg_cpu_port_chk u_cpu_port_chk (.*);
+bind tg_cpu_port tg_cpu_port_chk u_cpu_port_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctl(ctl),
+    .s_axis_tready(s_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tkeep(m_axis_tkeep),
+    .m_axis_tlast(m_axis_tlast),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .cpu_ibm_beat_valid(cpu_ibm_beat_valid),
+    .cpu_ibm_beat(cpu_ibm_beat),
+    .ibm_cpu_init_done(ibm_cpu_init_done),
+    .lookup_cpu_event(lookup_cpu_event),
+    .cpu_lookup_event_ready(cpu_lookup_event_ready)
+);

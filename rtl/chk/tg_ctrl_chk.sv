@@ -94,4 +94,21 @@ module tg_ctrl_chk
 
 endmodule
 
-bind tg_ctrl tg_ctrl_chk u_ctrl_chk (.*);
+bind tg_ctrl tg_ctrl_chk u_ctrl_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid(s_axil_wvalid),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata(s_axil_rdata),
+    .s_axil_rresp(s_axil_rresp),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .ctrl_lookup_cmd(ctrl_lookup_cmd)
+);
