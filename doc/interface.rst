@@ -504,18 +504,77 @@ its own 64 pages of 256 bytes.
 Learning and aging
 ~~~~~~~~~~~~~~~~~~
 
-On a port with learning on, the source address of every good frame is looked up
-in the unicast table. Group and all-zero source addresses are never learned. A missing address is learned as a dynamic entry on the
-ingress port, an address found on another port is moved there, and a found
-entry is marked as hit. Requests from a frame are held until the frame ends and
-are discarded if it is bad. A static entry is never moved or aged. Learned,
-moved, aged and table-full events are sent to the CPU as event messages.
+The switch learns source addresses in hardware. A frame teaches its source
+address when all of these hold:
 
-The aging sweep visits every unicast entry once per ``AGING_PERIOD`` x 65,536
-cycles. It clears the hit bit of an entry that has it set and deletes a dynamic
-entry whose hit bit is already clear. An idle dynamic entry therefore leaves
-the table between one and two periods after its last frame. A period of 0
-stops aging.
+* learning is on for the ingress port (``PORT_CFG[5]`` in the receive settings
+  the frame started with);
+* the frame is good, with no FCS error, runt, oversize or code error, and was
+  not cut by a stop of its port;
+* the ingress port is a member of the frame's VLAN (step 2 of `Forwarding`_);
+* the source address is neither a group address (bit 0 of its first byte set)
+  nor all zero.
+
+Frames from the CPU never teach. A frame that is dropped later, at admission or
+because its map is empty, still teaches. The source address is looked up with
+the frame's VID, and the outcome depends on what is found:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 40 24
+
+   * - found
+     - change
+     - event
+   * - nothing
+     - a dynamic entry on the ingress port with its hit bit set
+     - learned
+   * - nothing, and no place for it
+     - none, the table is unchanged
+     - table full
+   * - a dynamic entry on another port
+     - the entry moves to the ingress port and its hit bit is set
+     - moved
+   * - a dynamic entry on the ingress port, hit bit clear
+     - the hit bit is set (a refresh)
+     - none
+   * - a dynamic entry on the ingress port, hit bit set
+     - none
+     - none
+   * - a static entry
+     - none, its port and hit bit stay as the CPU wrote them
+     - none
+
+A learn request is made once the frame has ended good, and the change follows
+a few cycles later when the update engine is free, so frames that start before
+the change may still see the old entry. Every change is made in every table
+copy before its event message is queued, so a frame that starts after the
+event has been taken on ``m_axis`` sees the new entry. Two frames with the same
+new source address close together both ask, and the second finds the entry
+learned by the first, so the CPU sees one learned event. A request is lost
+when the source lookup is not served (``SA_DROPS``) or when the port already
+has a request waiting to enter the learn queue (``LEARN_DROPS``). No event is
+sent for a lost request, and the next frame from the address asks again.
+
+The aging sweep visits the unicast table row by row. It ticks every 16 x
+``AGING_PERIOD`` cycles and visits one slot per tick, in the order of the
+entry index: slots 0 to 1,279 are the buckets of way 0, slots 1,280 to 2,559
+those of way 1, slots 2,560 to 2,567 the stash entries, and slots 2,568 to
+4,095 visit nothing. A whole pass therefore takes ``AGING_PERIOD`` x 65,536
+cycles. The slot of an entry is its index divided by 4 for the buckets and
+2,560 plus the stash slot for the stash (see `Format and capacity`_). A visit
+is made when the update engine is next free, after any table command and learn
+request that is waiting. At each visit every dynamic entry of the slot whose
+hit bit is set has it cleared, and every dynamic entry whose hit bit is
+already clear is deleted with an aged event. Static entries and multicast
+entries never age. A dynamic entry is therefore deleted at the second visit
+after the last frame that refreshed it, between one and two passes later. The
+ticks start when ``STATUS.init_done`` is set. A period of 0 stops the ticks,
+and a later nonzero period starts counting again from its write while the
+sweep goes on from the slot it had reached.
+
+An entry inserted by the CPU, static or dynamic, starts with its hit bit set.
+``TBL_OP_FLUSH_DYNAMIC`` deletes every dynamic unicast entry without events.
 
 Timestamps
 ----------
@@ -776,7 +835,9 @@ whole good frames reach the CPU.
      - ``CPU_REASON_INJECT``
      - not sent, since injected frames never go to the CPU
 
-An event message is a single beat with ``tlast`` set and bit 127 set:
+Learned, moved, aged and table-full events reach the CPU as event messages.
+An event message is a single beat with ``tlast`` set, ``tkeep`` all ones and
+bit 127 set:
 
 .. list-table:: Event message
    :header-rows: 1
@@ -788,18 +849,24 @@ An event message is a single beat with ``tlast`` set and bit 127 set:
    * - ``[14:3]``
      - VID
    * - ``[62:15]``
-     - MAC address
+     - MAC address, first byte on the wire in ``[62:55]``
    * - ``[68:63]``
-     - port
+     - port: the ingress port for learned, moved and table full, the entry's
+       port for aged
    * - ``[74:69]``
-     - old port (moved)
+     - the entry's old port for moved, the same as ``[68:63]`` otherwise
    * - ``[127]``
      - 1
+   * - other
+     - zero
 
-Events travel between frames and never inside one. When their queue is full an
-event is dropped and counted in ``EVENT_DROPS``. A CPU that stops reading
-holds only its own copies. Other traffic keeps its latency and rate, and CPU
-copies beyond the page limit are dropped and counted.
+The events are queued in the order the update engine makes them. The queue
+holds eight, and an event that finds it full, or finds the CPU port stopped, is
+dropped and counted in ``EVENT_DROPS``. Events already queued when the CPU
+port stops are still delivered. Events travel between frames and never inside one. When both
+wait, the stream alternates between one event and one frame. A CPU that stops
+reading holds only its own copies and events. Other traffic keeps its latency
+and rate, and CPU copies beyond the page limit are dropped and counted.
 
 Register bus
 ------------
