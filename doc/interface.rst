@@ -860,6 +860,10 @@ bit 127 set:
    * - other
      - zero
 
+Bit 127 of a frame's header beat is the top bit of the stamp fraction and can
+be set, but a header beat never has ``tlast``, so a beat that follows a
+``tlast`` is an event exactly when it has ``tlast`` set itself.
+
 The events are queued in the order the update engine makes them. The queue
 holds eight, and an event that finds it full, or finds the CPU port stopped, is
 dropped and counted in ``EVENT_DROPS``. Events already queued when the CPU
