@@ -137,6 +137,13 @@ order: a DA lookup of one of its two ports (a held one first), the next row
 write from the update engine, then the oldest SA lookup. An SA lookup not
 served within four cycles is dropped and counted.
 
+The master and every copy are the same table store (``tg_table_store``): one
+one-port RAM per way for each of the unicast and multicast tables, one for the
+VLAN table, and the two stashes in flops. The store takes one access a cycle,
+the init clear first, then a row write, then the reads its owner asks for, and
+writes the rows and the stash at the same clock edge. Only the choice of
+access differs between the two owners.
+
 The unicast and multicast tables are two-way cuckoo hashes with four entries
 per bucket. We sized them at 1,280 and 640 buckets per way, 25% above the 8,192
 and 4,096 entries that must always fit, because a two-way table with four-entry

@@ -32,7 +32,7 @@ rtl/lookup/tg_hash.sv
 rtl/lookup/tg_learn_queue.sv
 rtl/lookup/tg_lookup.sv
 rtl/lookup/tg_lookup_copy.sv
-rtl/lookup/tg_master_store.sv
+rtl/lookup/tg_table_store.sv
 rtl/lookup/tg_parser.sv
 rtl/lookup/tg_pulse_merge.sv
 rtl/lookup/tg_update_engine.sv

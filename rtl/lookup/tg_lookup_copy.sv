@@ -26,7 +26,6 @@ module tg_lookup_copy
     output logic [1:0] copy_sa_drop
 );
 
-  localparam logic [VLAN_ENTRY_W-1:0] VLAN_DEFAULT = '1;
   localparam int unsigned SA_AGE_W = $clog2(SA_WAIT_MAX + 1);
 
   // DA arbitration
@@ -138,118 +137,39 @@ module tg_lookup_copy
 
   // RAM access of this cycle
   tg_lkp_req_t access_req;
-  logic [WAYS-1:0] uc_en;
-  logic [WAYS-1:0] mc_en;
-  logic vlan_en;
-  logic ram_write;
-  logic [WAYS-1:0][UC_BUCKET_W-1:0] uc_addr;
-  logic [WAYS-1:0][MC_BUCKET_W-1:0] mc_addr;
-  logic [VID_W-1:0] vlan_addr;
-  logic [UC_ROW_W-1:0] uc_wdata;
-  logic [MC_ROW_W-1:0] mc_wdata;
-  logic [VLAN_ENTRY_W-1:0] vlan_wdata;
+  logic [WAYS-1:0] store_read;
+  logic store_mc;
+  logic [WAYS-1:0][UC_BUCKET_W-1:0] store_bucket;
   logic [WAYS-1:0][UC_ROW_W-1:0] uc_rdata;
   logic [WAYS-1:0][MC_ROW_W-1:0] mc_rdata;
-  logic [VLAN_ENTRY_W-1:0] vlan_rdata;
+  tg_vlan_entry_t vlan_rdata;
+  tg_uc_entry_t uc_stash[STASH_ENTRIES];
+  tg_mc_entry_t mc_stash[STASH_ENTRIES];
 
   assign access_req = da_serve ? da_req : sa_req_q[sa_serve_port];
-  assign ram_write  = init_active || write_apply;
+  assign store_read = {WAYS{da_serve || sa_serve}};
+  assign store_mc = da_serve && access_req.mc;
+  assign store_bucket[0] = access_req.bucket0;
+  assign store_bucket[1] = access_req.bucket1;
 
-  always_comb begin
-    uc_wdata   = init_active ? '0 : engine_copy_write.data[UC_ROW_W-1:0];
-    mc_wdata   = init_active ? '0 : engine_copy_write.data[MC_ROW_W-1:0];
-    vlan_wdata = '0;
-    if (init_active) begin
-      vlan_wdata = (init_addr == TBL_ADDR_W'(1)) ? VLAN_DEFAULT : '0;
-    end else begin
-      vlan_wdata = engine_copy_write.data[VLAN_ENTRY_W-1:0];
-    end
-    vlan_addr = init_active ? init_addr : write_apply ? engine_copy_write.addr : access_req.vid;
-    vlan_en = init_active || da_serve || (write_apply && (engine_copy_write.table_sel == TBL_VLAN));
-    for (int way = 0; way < WAYS; way++) begin
-      if (init_active) begin
-        uc_addr[way] = init_addr[UC_BUCKET_W-1:0];
-        mc_addr[way] = init_addr[MC_BUCKET_W-1:0];
-        uc_en[way]   = init_addr < TBL_ADDR_W'(UC_BUCKETS);
-        mc_en[way]   = init_addr < TBL_ADDR_W'(MC_BUCKETS);
-      end else if (write_apply) begin
-        uc_addr[way] = engine_copy_write.addr[UC_BUCKET_W-1:0];
-        mc_addr[way] = engine_copy_write.addr[MC_BUCKET_W-1:0];
-        uc_en[way] = (engine_copy_write.table_sel == TBL_UC) && !engine_copy_write.stash &&
-            (engine_copy_write.way == 1'(way));
-        mc_en[way] = (engine_copy_write.table_sel == TBL_MC) && !engine_copy_write.stash &&
-            (engine_copy_write.way == 1'(way));
-      end else begin
-        uc_addr[way] = (way == 0) ? access_req.bucket0 : access_req.bucket1;
-        mc_addr[way] = (way == 0) ? access_req.bucket0[MC_BUCKET_W-1:0] :
-            access_req.bucket1[MC_BUCKET_W-1:0];
-        uc_en[way] = sa_serve || (da_serve && !access_req.mc);
-        mc_en[way] = da_serve && access_req.mc;
-      end
-    end
-  end
-
-  for (genvar way = 0; way < WAYS; way++) begin : g_way
-    tg_ram_1p #(
-        .WIDTH(UC_ROW_W),
-        .DEPTH(UC_BUCKETS)
-    ) u_uc_ram (
-        .clk(clk),
-        .ram_en(uc_en[way]),
-        .ram_write(ram_write),
-        .ram_addr(uc_addr[way]),
-        .ram_wdata(uc_wdata),
-        .ram_rdata(uc_rdata[way])
-    );
-
-    tg_ram_1p #(
-        .WIDTH(MC_ROW_W),
-        .DEPTH(MC_BUCKETS)
-    ) u_mc_ram (
-        .clk(clk),
-        .ram_en(mc_en[way]),
-        .ram_write(ram_write),
-        .ram_addr(mc_addr[way]),
-        .ram_wdata(mc_wdata),
-        .ram_rdata(mc_rdata[way])
-    );
-  end
-
-  tg_ram_1p #(
-      .WIDTH(VLAN_ENTRY_W),
-      .DEPTH(VLANS)
-  ) u_vlan_ram (
+  tg_table_store u_store (
       .clk(clk),
-      .ram_en(vlan_en),
-      .ram_write(ram_write),
-      .ram_addr(vlan_addr),
-      .ram_wdata(vlan_wdata),
-      .ram_rdata(vlan_rdata)
+      .rst_n(rst_n),
+      .store_init(init_active),
+      .store_init_addr(init_addr),
+      .store_write(write_apply),
+      .store_write_data(engine_copy_write),
+      .store_read(store_read),
+      .store_mc(store_mc),
+      .store_bucket(store_bucket),
+      .store_vlan_read(da_serve),
+      .store_vlan_addr(access_req.vid),
+      .store_uc_rdata(uc_rdata),
+      .store_mc_rdata(mc_rdata),
+      .store_vlan_rdata(vlan_rdata),
+      .store_uc_stash(uc_stash),
+      .store_mc_stash(mc_stash)
   );
-
-  // Stashes
-  tg_uc_entry_t uc_stash_q[STASH_ENTRIES];
-  tg_mc_entry_t mc_stash_q[STASH_ENTRIES];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slot = 0; slot < STASH_ENTRIES; slot++) begin
-        uc_stash_q[slot] <= '0;
-        mc_stash_q[slot] <= '0;
-      end
-    end else if (write_apply && engine_copy_write.stash) begin
-      for (int slot = 0; slot < STASH_ENTRIES; slot++) begin
-        if (engine_copy_write.addr[STASH_W-1:0] == STASH_W'(slot)) begin
-          if (engine_copy_write.table_sel == TBL_UC) begin
-            uc_stash_q[slot] <= tg_uc_entry_t'(engine_copy_write.data[UC_ENTRY_W-1:0]);
-          end
-          if (engine_copy_write.table_sel == TBL_MC) begin
-            mc_stash_q[slot] <= tg_mc_entry_t'(engine_copy_write.data[MC_ENTRY_W-1:0]);
-          end
-        end
-      end
-    end
-  end
 
   // Access of the last cycle
   logic op_valid_q;
@@ -301,8 +221,8 @@ module tg_lookup_copy
       end
     end
     for (int slot = 0; slot < STASH_ENTRIES; slot++) begin
-      uc_cand[WAYS*BUCKET_ENTRIES+slot] = uc_stash_q[slot];
-      mc_cand[WAYS*BUCKET_ENTRIES+slot] = mc_stash_q[slot];
+      uc_cand[WAYS*BUCKET_ENTRIES+slot] = uc_stash[slot];
+      mc_cand[WAYS*BUCKET_ENTRIES+slot] = mc_stash[slot];
     end
 
     uc_hit = 1'b0;
@@ -322,7 +242,7 @@ module tg_lookup_copy
     end
     da_result.uc_hit = uc_hit;
     da_result.uc_port = uc_found.port;
-    da_result.vlan = tg_vlan_entry_t'(vlan_rdata);
+    da_result.vlan = vlan_rdata;
   end
 
   for (genvar port = 0; port < 2; port++) begin : g_result

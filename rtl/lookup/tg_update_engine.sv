@@ -113,7 +113,7 @@ module tg_update_engine
   tg_mc_entry_t mc_stash[STASH_ENTRIES];
   tg_gen_entry_t stash_entry[STASH_ENTRIES];
 
-  tg_master_store u_master (
+  tg_table_store u_master (
       .clk(clk),
       .rst_n(rst_n),
       .store_init(init_active),

@@ -9,7 +9,7 @@ rtl/lookup/tg_lookup_copy.sv
 rtl/lookup/tg_engine_search.sv
 rtl/lookup/tg_age_timer.sv
 rtl/lookup/tg_event_queue.sv
-rtl/lookup/tg_master_store.sv
+rtl/lookup/tg_table_store.sv
 rtl/lookup/tg_engine_front.sv
 rtl/lookup/tg_engine_walk.sv
 rtl/lookup/tg_engine_sweep.sv

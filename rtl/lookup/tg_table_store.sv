@@ -1,5 +1,8 @@
-// Master copy of the tables, owned by the update engine
-module tg_master_store
+// Table RAMs and stashes of one copy, the master or a lookup copy. Each cycle
+// the RAMs take one access, in priority order: the init clear, a row write,
+// then the reads asked for. Row and stash writes land at the same clock edge,
+// so a row read and the stash seen with its data belong to one table state.
+module tg_table_store
   import tg_pkg::*;
   import tg_lookup_pkg::*;
 (
