@@ -81,6 +81,25 @@ RAMs and synchronizers are only used through the wrappers in ``rtl/common``,
 and the concurrent assertions sit in checker modules in ``rtl/chk``, bound to
 the units.
 
+Every array over 4,096 bits sits behind a RAM wrapper, except the flop arrays
+below, which are read or written in every entry at once. Sizes are for the
+32-port build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - array
+     - bits
+     - why it stays in flops
+   * - port time registers (``tg_time_dist``), 33 x 152
+     - 5,016
+     - every port reads its own copy of the time in every cycle, and the last
+       distribution stage sits next to each port
+   * - counter accumulators (``tg_stats``), 33 x (2 x 26 + 21 x 12)
+     - 10,032
+     - every accumulator can take an increment in the same cycle
+
 Frames inside the switch
 ------------------------
 
