@@ -546,7 +546,8 @@ the frame's VID, and the outcome depends on what is found:
      - none
 
 A learn request is made once the frame has ended good, and the change follows
-a few cycles later when the update engine is free, so frames that start before
+a few cycles later when the update engine is free (table commands and aging
+visits go first), so frames that start before
 the change may still see the old entry. Every change is made in every table
 copy before its event message is queued, so a frame that starts after the
 event has been taken on ``m_axis`` sees the new entry. Two frames with the same
@@ -563,8 +564,10 @@ those of way 1, slots 2,560 to 2,567 the stash entries, and slots 2,568 to
 4,095 visit nothing. A whole pass therefore takes ``AGING_PERIOD`` x 65,536
 cycles. The slot of an entry is its index divided by 4 for the buckets and
 2,560 plus the stash slot for the stash (see `Format and capacity`_). A visit
-is made when the update engine is next free, after any table command and learn
-request that is waiting. At each visit every dynamic entry of the slot whose
+is made when the update engine is next free, after any table command that is
+waiting but ahead of learn requests. Visits that fall due while the engine is
+busy are kept in order, up to 15 of them, so a busy engine delays the sweep
+but does not skip a slot. At each visit every dynamic entry of the slot whose
 hit bit is set has it cleared, and every dynamic entry whose hit bit is
 already clear is deleted with an aged event. Static entries and multicast
 entries never age. A dynamic entry is therefore deleted at the second visit

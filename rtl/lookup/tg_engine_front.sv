@@ -271,15 +271,15 @@ module tg_engine_front
     endcase
   end
 
-  // Sweeps start only while nothing else waits
-  assign front_sweep_grant = (state_q == FRONT_IDLE) && init_done && !cmd_q.valid &&
-      !queue_engine_learn.valid;
+  // An owed aging visit goes ahead of learn requests, which could otherwise
+  // keep the engine busy for good under a stream of new addresses
+  assign front_sweep_grant = (state_q == FRONT_IDLE) && init_done && !cmd_q.valid;
   assign front_sweep_flush = cmd_flush;
 
   assign front_event = ((state_q == FRONT_FINISH) && event_q.valid) ? event_q : '0;
 
   assign engine_queue_pop = (state_q == FRONT_IDLE) && init_done && !cmd_q.valid &&
-      queue_engine_learn.valid;
+      !sweep_front_pending && queue_engine_learn.valid;
   assign lookup_ctrl_busy = !init_done || cmd_q.valid || cmd_active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -382,7 +382,11 @@ module tg_engine_front
                 rsp_q.status <= TBL_BAD_ARG;
               end
             endcase
-          end else if (queue_engine_learn.valid && init_done) begin
+          end else if (front_sweep_grant && sweep_front_pending) begin
+            job_q <= JOB_AGE;
+            job_mc_q <= 1'b0;
+            state_q <= FRONT_SWEEP;
+          end else if (engine_queue_pop) begin
             job_q <= JOB_LEARN;
             job_mc_q <= 1'b0;
             hash_key_q.vid <= queue_engine_learn.vid;
@@ -394,10 +398,6 @@ module tg_engine_front
             job_entry_q.vid <= queue_engine_learn.vid;
             job_entry_q.key <= queue_engine_learn.mac;
             state_q <= FRONT_KEY_READ;
-          end else if (front_sweep_grant && sweep_front_pending) begin
-            job_q <= JOB_AGE;
-            job_mc_q <= 1'b0;
-            state_q <= FRONT_SWEEP;
           end
         end
 

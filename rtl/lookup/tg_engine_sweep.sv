@@ -42,11 +42,17 @@ module tg_engine_sweep
   logic [ROW_W-1:0] sweep_row_q;
   logic [BUCKET_ENTRIES-1:0] sweep_aged_q;
 
-  // Aging clock and the row it asks for
+  // Aging clock and the visits it owes. Ticks that arrive while the engine is
+  // busy are counted, up to 15, rather than overwritten, so a long command
+  // does not skip a row. Owed visits are consecutive slots from age_next_q.
+  localparam int unsigned OWED_W = 4;
+
   logic age_tick;
   logic [AGE_SLOT_W-1:0] age_tick_slot;
-  logic age_pending_q;
-  logic [AGE_SLOT_W-1:0] age_target_q;
+  logic age_add;
+  logic age_take;
+  logic [OWED_W-1:0] age_owed_q;
+  logic [AGE_SLOT_W-1:0] age_next_q;
 
   tg_age_timer u_age_timer (
       .clk(clk),
@@ -57,21 +63,24 @@ module tg_engine_sweep
       .timer_slot(age_tick_slot)
   );
 
+  assign age_add  = age_tick && (age_tick_slot < AGE_SLOT_W'(AGE_SLOTS)) && !(&age_owed_q);
+  assign age_take = front_sweep_grant && (age_owed_q != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_pending_q <= 1'b0;
-      age_target_q  <= '0;
+      age_owed_q <= '0;
+      age_next_q <= '0;
     end else begin
-      if (age_tick && (age_tick_slot < AGE_SLOT_W'(AGE_SLOTS))) begin
-        age_pending_q <= 1'b1;
-        age_target_q  <= age_tick_slot;
-      end else if (front_sweep_grant) begin
-        age_pending_q <= 1'b0;
+      age_owed_q <= age_owed_q + OWED_W'(age_add) - OWED_W'(age_take);
+      if (age_take) begin
+        age_next_q <= (age_next_q == AGE_SLOT_W'(AGE_SLOTS - 1)) ? '0 : age_next_q + AGE_SLOT_W'(1);
+      end else if (age_add && (age_owed_q == '0)) begin
+        age_next_q <= age_tick_slot;
       end
     end
   end
 
-  assign sweep_front_pending = age_pending_q;
+  assign sweep_front_pending = (age_owed_q != '0);
 
   // Position of the slot under work
   logic sweep_stash;
@@ -196,9 +205,9 @@ module tg_engine_sweep
             sweep_age_q <= 1'b0;
             sweep_slot_q <= '0;
             state_q <= SWEEP_READ;
-          end else if (front_sweep_grant && age_pending_q) begin
+          end else if (age_take) begin
             sweep_age_q <= 1'b1;
-            sweep_slot_q <= age_target_q;
+            sweep_slot_q <= age_next_q;
             state_q <= SWEEP_READ;
           end
         end

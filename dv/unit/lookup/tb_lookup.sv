@@ -1354,6 +1354,62 @@ module tb_lookup;
     close_test("aging");
   endtask
 
+  // An idle address must still age out while every other port keeps the
+  // learn queue full of new addresses
+  task automatic test_aging_under_learning();
+    tg_tbl_rsp_t rsp;
+    logic [47:0] idle_mac;
+    logic [11:0] idle_vid;
+    longint start;
+    frame_t frame;
+    int unsigned drops_before;
+    int unsigned idle_port;
+
+    idle_port = 0;
+    while (!vlan_member[port_vid[idle_port]][idle_port]) idle_port++;
+    frame = base_frame(48'hFFFF_FFFF_FFFF, port_vid[idle_port], idle_port);
+    frame.is_tagged = 0;
+    idle_mac = frame.sa;
+    idle_vid = port_vid[idle_port];
+    tx_q[idle_port].push_back(frame);
+    wait_idle();
+    repeat (200) @(posedge clk);
+    tbl_cmd(TBL_OP_LOOKUP, TBL_UC, idle_vid, idle_mac, '0, '0, 0, 0, 0, rsp);
+    if (rsp.status != TBL_OK)
+      fail($sformatf("idle address not learned on port %0d: %s", idle_port, rsp.status.name()));
+
+    event_log.delete();
+    drops_before = learn_drops;
+    global_cfg.aging_period = 32'd1;
+    start = cycle_q;
+    while (cycle_q < start + 3 * 65536 + 20000) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (port != idle_port && tx_q[port].size() < 2 && vlan_member[port_vid[port]][port]) begin
+          frame = base_frame(48'hFFFF_FFFF_FFFF, port_vid[port], port);
+          frame.is_tagged = 0;
+          frame.len = 64;
+          tx_q[port].push_back(frame);
+        end
+      end
+      @(posedge clk);
+    end
+    wait_idle();
+    global_cfg.aging_period = 32'd0;
+    repeat (200) @(posedge clk);
+
+    tbl_cmd(TBL_OP_LOOKUP, TBL_UC, idle_vid, idle_mac, '0, '0, 0, 0, 0, rsp);
+    if (rsp.status != TBL_NOT_FOUND) fail("idle address kept while learning was busy");
+    if (!event_seen(EVT_AGED, idle_mac, idle_port, 0)) fail("no aged event for the idle address");
+    if (learn_drops == drops_before) fail("learn queue never overflowed, so the load was light");
+
+    tbl_cmd(TBL_OP_FLUSH_DYNAMIC, TBL_UC, '0, '0, '0, '0, 0, 0, 0, rsp);
+    if (rsp.status != TBL_OK) fail("flush refused");
+    foreach (uc_model[key]) begin
+      if (!uc_model[key].is_static) uc_model.delete(key);
+    end
+    close_test("aging under learning");
+  endtask
+
   // Back-to-back one-word runts on both ports of a pair leave no cycle for
   // SA lookups, which must then be dropped and counted
   task automatic test_sa_drop();
@@ -1513,6 +1569,7 @@ module tb_lookup;
     test_delete_reinsert();
     test_learning();
     test_aging();
+    test_aging_under_learning();
     test_sa_drop();
     test_tagged_early();
 
