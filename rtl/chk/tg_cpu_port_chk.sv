@@ -15,7 +15,7 @@ module tg_cpu_port_chk
     input logic m_axis_tready,
     input logic cpu_ibm_beat_valid,
     input tg_beat_t cpu_ibm_beat,
-    input logic ibm_cpu_init_done,
+    input logic init_done,
     input tg_event_t lookup_cpu_event,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic cpu_lookup_event_ready
@@ -30,7 +30,7 @@ module tg_cpu_port_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !ibm_cpu_init_done || !ctl.enable || ctl.soft_reset |-> !s_axis_tready)
+      !init_done || !ctl.enable || ctl.soft_reset |-> !s_axis_tready)
   else $error("inject stream ready before init or while stopped");
 
   // CPU stream holds until taken
@@ -107,7 +107,7 @@ bind tg_cpu_port tg_cpu_port_chk u_cpu_port_chk (
     .m_axis_tready(m_axis_tready),
     .cpu_ibm_beat_valid(cpu_ibm_beat_valid),
     .cpu_ibm_beat(cpu_ibm_beat),
-    .ibm_cpu_init_done(ibm_cpu_init_done),
+    .init_done(init_done),
     .lookup_cpu_event(lookup_cpu_event),
     .cpu_lookup_event_ready(cpu_lookup_event_ready)
 );

@@ -25,7 +25,7 @@ module tg_cpu_inject
     output logic [CYCLE_W-1:0] cpu_ibm_sof_cycle,
     output tg_fwd_t cpu_ibm_fwd,
     input logic [PAGE_CNT_W-1:0] ibm_cpu_free_pages,
-    input logic ibm_cpu_init_done,
+    input logic init_done,
 
     // Drop pulse per frame
     output logic inject_drop
@@ -101,7 +101,7 @@ module tg_cpu_inject
   logic mc_class_q;
   tg_fwd_t fwd_q;
 
-  assign port_open = ibm_cpu_init_done && ctl.enable && !ctl.soft_reset;
+  assign port_open = init_done && ctl.enable && !ctl.soft_reset;
 
   // Header check
   assign header_len = s_axis_tdata[LEN_W-1:0];

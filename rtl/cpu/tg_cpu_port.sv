@@ -32,7 +32,7 @@ module tg_cpu_port
     output logic [CYCLE_W-1:0] cpu_ibm_sof_cycle,
     output tg_fwd_t cpu_ibm_fwd,
     input logic [PAGE_CNT_W-1:0] ibm_cpu_free_pages,
-    input logic ibm_cpu_init_done,
+    input logic init_done,
 
     // CPU egress
     input tg_launch_t arb_egress_launch,
@@ -90,7 +90,7 @@ module tg_cpu_port
       .cpu_ibm_sof_cycle(cpu_ibm_sof_cycle),
       .cpu_ibm_fwd(cpu_ibm_fwd),
       .ibm_cpu_free_pages(ibm_cpu_free_pages),
-      .ibm_cpu_init_done(ibm_cpu_init_done),
+      .init_done(init_done),
       .inject_drop(inject_drop)
   );
 

@@ -353,7 +353,7 @@ module tg_switch
       .cpu_ibm_sof_cycle(cpu_ibm_sof_cycle),
       .cpu_ibm_fwd(cpu_ibm_fwd),
       .ibm_cpu_free_pages(ibm_free_pages[CPU_PORT]),
-      .ibm_cpu_init_done(ibm_init_done[CPU_PORT]),
+      .init_done(init_done),
       .arb_egress_launch(arb_egress_launch[CPU_PORT]),
       .xbar_egress_beat(xbar_egress_beat[CPU_PORT]),
       .egress_room(egress_room_map[CPU_PORT]),

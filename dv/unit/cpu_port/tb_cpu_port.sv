@@ -42,7 +42,7 @@ module tb_cpu_port;
   logic [CYCLE_W-1:0] cpu_ibm_sof_cycle;
   tg_fwd_t cpu_ibm_fwd;
   logic [PAGE_CNT_W-1:0] ibm_cpu_free_pages;
-  logic ibm_cpu_init_done;
+  logic init_done;
   tg_launch_t arb_egress_launch;
   tg_xout_t xbar_egress_beat;
   logic egress_room;
@@ -75,7 +75,7 @@ module tb_cpu_port;
       .cpu_ibm_sof_cycle(cpu_ibm_sof_cycle),
       .cpu_ibm_fwd(cpu_ibm_fwd),
       .ibm_cpu_free_pages(ibm_cpu_free_pages),
-      .ibm_cpu_init_done(ibm_cpu_init_done),
+      .init_done(init_done),
       .arb_egress_launch(arb_egress_launch),
       .xbar_egress_beat(xbar_egress_beat),
       .egress_room(egress_room),
@@ -641,7 +641,7 @@ module tb_cpu_port;
               "transmit event fields");
       end
     end
-    if (rst_n && ibm_cpu_init_done && !ctl.soft_reset && ctl.enable) begin
+    if (rst_n && init_done && !ctl.soft_reset && ctl.enable) begin
       if (!egress_room) room_dropped = 1'b1;
     end
   end
@@ -650,7 +650,7 @@ module tb_cpu_port;
   task automatic test_reset_and_init();
     bit taken;
     rst_n = 1'b0;
-    ibm_cpu_init_done = 1'b0;
+    init_done = 1'b0;
     s_axis_tvalid = 1'b1;
     s_axis_tdata = '0;
     s_axis_tdata[13:0] = 14'd100;
@@ -669,7 +669,7 @@ module tb_cpu_port;
     end
     check(!taken, "inject stream ready before init_done");
     s_axis_tvalid = 1'b0;
-    ibm_cpu_init_done = 1'b1;
+    init_done = 1'b1;
     ctl.soft_reset = 1'b1;
     next_cycle();
     #1;
@@ -836,7 +836,7 @@ module tb_cpu_port;
         traffic_abort = 1'b1;
         @(negedge clk);
         rst_n = 1'b0;
-        ibm_cpu_init_done = 1'b0;
+        init_done = 1'b0;
       end
     join
     events_on = 1'b0;
@@ -870,7 +870,7 @@ module tb_cpu_port;
           next_cycle();
         end
         check(!ready_seen, "inject stream ready after reset but before init_done");
-        ibm_cpu_init_done = 1'b1;
+        init_done = 1'b1;
       end
     join
     bad_mark = bad_frames_sent;
@@ -896,7 +896,7 @@ module tb_cpu_port;
     s_axis_tkeep = '0;
     s_axis_tlast = 1'b0;
     ibm_cpu_free_pages = PAGE_CNT_W'(PAGES);
-    ibm_cpu_init_done = 1'b0;
+    init_done = 1'b0;
     arb_egress_launch = '0;
     xbar_drive = '0;
     inject_open = 1'b0;
