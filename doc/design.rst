@@ -168,8 +168,13 @@ per bucket. We sized them at 1,280 and 640 buckets per way, 25% above the 8,192
 and 4,096 entries that must always fit, because a two-way table with four-entry
 buckets fills to only about 95%. An eight-entry stash per table, searched with
 the buckets, catches what cuckoo moves cannot place. The two bucket hashes are
-different CRC-16 functions, and the bucket index is the hash times the bucket
-count, shifted down, never a divide.
+different CRC-16 functions (polynomials 0x1021 and 0x8BB7), and the bucket
+index is the hash times the bucket count, shifted down, never a divide. The
+index comes from the top bits of the CRC, so the polynomial must carry the last
+key bits well up into them. With 0x8005 it did not: keys that differ only in
+their low bits, such as a vendor's block of MAC addresses or a run of
+market-data groups, landed in about a third of the way-1 buckets, and a table
+of such keys filled at about 65%.
 
 The multicast bucket hashes the VID and the group's low 23 bits, which the
 multicast MAC DA already carries, so the RAM read starts from the first word.

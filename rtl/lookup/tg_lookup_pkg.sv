@@ -11,7 +11,7 @@ package tg_lookup_pkg;
   // Hashing
   localparam int unsigned HASH_W = 16;
   localparam logic [HASH_W-1:0] HASH_POLY_WAY0 = 16'h1021;
-  localparam logic [HASH_W-1:0] HASH_POLY_WAY1 = 16'h8005;
+  localparam logic [HASH_W-1:0] HASH_POLY_WAY1 = 16'h8BB7;
   localparam logic [HASH_W-1:0] HASH_SEED_WAY0 = 16'hFFFF;
   localparam logic [HASH_W-1:0] HASH_SEED_WAY1 = 16'h0000;
 

@@ -1410,6 +1410,43 @@ module tb_lookup;
     close_test("aging under learning");
   endtask
 
+  // Keys that differ only in their low bits, as a vendor's MAC block or a
+  // run of market-data groups does, must fill both tables to capacity
+  task automatic test_structured_fill();
+    tg_tbl_rsp_t rsp;
+    tg_tbl_status_e status;
+    int unsigned refused;
+
+    wait_idle();
+    foreach (uc_model[key]) begin
+      tbl_cmd(TBL_OP_DELETE, TBL_UC, key[59:48], key[47:0], '0, '0, 0, 0, 0, rsp);
+      if (rsp.status != TBL_OK) fail("unicast delete before the structured fill");
+    end
+    uc_model.delete();
+    foreach (mc_model[key]) begin
+      tbl_cmd(TBL_OP_DELETE, TBL_MC, key[43:32], {16'h0, key[31:0]}, '0, '0, 0, 0, 0, rsp);
+      if (rsp.status != TBL_OK) fail("group delete before the structured fill");
+    end
+    mc_model.delete();
+
+    refused = 0;
+    for (int unsigned index = 0; index < UC_FILL; index++) begin
+      uc_insert(12'(100 + index % 8), 48'h0016_3E00_0000 + 48'(index / 8), index % NUM_PORTS, 1,
+                status);
+      if (status != TBL_OK) refused++;
+    end
+    if (refused != 0)
+      fail($sformatf("%0d of %0d sequential unicast keys refused", refused, UC_FILL));
+
+    refused = 0;
+    for (int unsigned index = 0; index < MC_FILL; index++) begin
+      mc_insert(12'(100 + index % 2), 32'hEF01_0000 + 32'(index / 2), ALL_PORTS, status);
+      if (status != TBL_OK) refused++;
+    end
+    if (refused != 0) fail($sformatf("%0d of %0d sequential groups refused", refused, MC_FILL));
+    close_test("structured fill");
+  endtask
+
   // Back-to-back one-word runts on both ports of a pair leave no cycle for
   // SA lookups, which must then be dropped and counted
   task automatic test_sa_drop();
@@ -1572,6 +1609,7 @@ module tb_lookup;
     test_aging_under_learning();
     test_sa_drop();
     test_tagged_early();
+    test_structured_fill();
 
     $display("  SA lookups dropped %0d, learn requests dropped %0d", sa_drops, learn_drops);
     if (pair_waits == 0) begin
