@@ -402,9 +402,11 @@ five words. A PTPv2 event message is one whose messageType (the low four bits
 of its first byte) is 0 to 3, sent either with EtherType 0x88F7 or in UDP to
 destination port 319.
 
-A source address is learned only from a frame that passes step 2. The CPU
-receives at most one copy of a frame, and its header carries the reason
-(``tg_cpu_reason_e``) of the step that put the CPU into the map.
+A source address is learned only from a frame that passes step 2 (see
+`Learning and aging`_). The CPU receives at most one copy of a frame, and its
+header carries the reason (``tg_cpu_reason_e``) of the last step that put the
+CPU into the map. A PTP event message copied to the CPU by step 6 therefore
+carries the PTP reason even when step 3 had already flooded it to the CPU.
 
 At 10G the decision can be taken twice. An early decision from the first 16
 frame bytes drives the copies that cut through, and the final decision from the
@@ -818,13 +820,16 @@ whole good frames reach the CPU.
      - cause
    * - 1
      - ``CPU_REASON_UC_MISS``
-     - unicast DA not found, sent by ``uc_miss_cpu``
+     - unicast DA not found, flooded to the CPU as a VLAN member or sent by
+       ``uc_miss_cpu``
    * - 2
      - ``CPU_REASON_MC_MISS``
-     - multicast miss, sent by ``mc_miss_cpu``
+     - multicast miss, flooded to the CPU as a VLAN member or sent by
+       ``mc_miss_cpu``
    * - 3
      - ``CPU_REASON_BCAST``
-     - broadcast, sent by ``bcast_cpu``
+     - broadcast, flooded to the CPU as a VLAN member or sent by
+       ``bcast_cpu``
    * - 4
      - ``CPU_REASON_IGMP``
      - IGMP trap
