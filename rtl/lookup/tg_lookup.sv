@@ -187,16 +187,17 @@ module tg_lookup
   );
 
   tg_pulse_merge #(
-      .INPUTS(NUM_PORTS + 1)
+      .INPUTS(NUM_PORTS)
   ) u_learn_drop_merge (
       .clk(clk),
       .rst_n(rst_n),
-      .merge_in({engine_event_drop, queue_learn_drop}),
+      .merge_in(queue_learn_drop),
       .merge_out(lookup_stat_evt.learn_drop)
   );
 
-  // Events dropped in front of the CPU are counted by the CPU port
-  assign lookup_stat_evt.event_drop  = 1'b0;
+  // The CPU port takes every event it is offered and counts its own drops,
+  // so this one only counts if the port ever holds events back
+  assign lookup_stat_evt.event_drop  = engine_event_drop;
   assign lookup_stat_evt.inject_drop = 1'b0;
 
 endmodule

@@ -533,8 +533,10 @@ module tb_lookup;
   // Events towards the CPU, taken with random backpressure
   tg_event_t event_log[$];
 
+  bit events_held;
+
   always @(negedge clk) begin
-    if (rst_n) cpu_lookup_event_ready = (rand_below(4) != 0);
+    if (rst_n) cpu_lookup_event_ready = !events_held && (rand_below(4) != 0);
   end
 
   always @(posedge clk) begin
@@ -545,9 +547,11 @@ module tb_lookup;
 
   int unsigned sa_drops;
   int unsigned learn_drops;
+  int unsigned event_drops;
   always @(posedge clk) begin
     if (rst_n && lookup_stat_evt.sa_lookup_drop) sa_drops++;
     if (rst_n && lookup_stat_evt.learn_drop) learn_drops++;
+    if (rst_n && lookup_stat_evt.event_drop) event_drops++;
   end
 
   // Watchdog
@@ -1447,6 +1451,43 @@ module tb_lookup;
     close_test("structured fill");
   endtask
 
+  // Events that meet a full queue while the CPU side holds back are dropped
+  // and counted as event drops, never as learn drops
+  task automatic test_event_drop();
+    int unsigned port;
+    int unsigned learn_before;
+    int unsigned event_before;
+    frame_t frame;
+
+    port = 0;
+    while (!vlan_member[port_vid[port]][port]) port++;
+    port_cfg[port].learn_en = 1'b1;
+    events_held = 1;
+    repeat (4) @(posedge clk);
+    event_log.delete();
+    learn_before = learn_drops;
+    event_before = event_drops;
+    for (int unsigned index = 0; index < 8; index++) begin
+      frame = base_frame(48'hFFFF_FFFF_FFFF, port_vid[port], port);
+      frame.is_tagged = 0;
+      tx_q[port].push_back(frame);
+      repeat (60) @(posedge clk);
+    end
+    wait_idle();
+    repeat (400) @(posedge clk);
+    events_held = 0;
+    repeat (100) @(posedge clk);
+    if (event_drops - event_before != 4) begin
+      fail($sformatf(
+           "%0d events dropped with the CPU side held, expected 4", event_drops - event_before));
+    end
+    if (event_log.size() != 4)
+      fail($sformatf("%0d events delivered, expected 4", event_log.size()));
+    if (learn_drops != learn_before) fail("event drops counted as learn drops");
+    port_cfg[port].learn_en = 1'b0;
+    close_test("event_drop");
+  endtask
+
   // Back-to-back one-word runts on both ports of a pair leave no cycle for
   // SA lookups, which must then be dropped and counted
   task automatic test_sa_drop();
@@ -1564,6 +1605,7 @@ module tb_lookup;
     rst_n = 1'b0;
     ctrl_lookup_cmd = '0;
     cpu_lookup_event_ready = 1'b1;
+    events_held = 0;
     model_checks_early = 1;
     driver_no_gaps = 0;
     global_cfg = '0;
@@ -1610,6 +1652,7 @@ module tb_lookup;
     test_sa_drop();
     test_tagged_early();
     test_structured_fill();
+    test_event_drop();
 
     $display("  SA lookups dropped %0d, learn requests dropped %0d", sa_drops, learn_drops);
     if (pair_waits == 0) begin
