@@ -1471,8 +1471,10 @@ accept either order.
      - the step is applied and the adjust is ignored.
    * - snapshot with step or adjust in the same write
      - the snapshot holds the time before the step or adjust.
-   * - 1PPS capture and a clear of capture valid in the same cycle
-     - the capture wins and capture valid stays set.
+   * - 1PPS edge in cycle ``c`` and a clear of capture valid with write cycle
+       ``c + 2``
+     - the capture wins and capture valid stays set. A clear with write cycle
+       ``c + 3`` or later clears it.
    * - bad FCS found after copies have started
      - every copy on the wire is stomped and every buffered copy dropped.
    * - soft reset or disable during a frame
