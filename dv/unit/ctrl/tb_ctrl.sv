@@ -492,6 +492,33 @@ module tb_ctrl;
     end
   end
 
+  // Cycles of the last write handshakes and of the time-base controls. The
+  // specification times every time-base effect from the later handshake.
+  longint unsigned aw_done_cycle;
+  longint unsigned w_done_cycle;
+  longint unsigned step_cycle;
+  longint unsigned adjust_cycle;
+  longint unsigned incr_cycle;
+  longint unsigned pps_en_cycle;
+  logic [7:0] incr_ns_seen;
+  logic pps_en_seen;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (awvalid && awready) aw_done_cycle <= cycle_count;
+      if (wvalid && wready) w_done_cycle <= cycle_count;
+      if (tb_ctl.step) step_cycle <= cycle_count;
+      if (tb_ctl.adjust) adjust_cycle <= cycle_count;
+      if (tb_ctl.incr_ns != incr_ns_seen) incr_cycle <= cycle_count;
+      if (tb_ctl.pps_out_en != pps_en_seen) pps_en_cycle <= cycle_count;
+      incr_ns_seen <= tb_ctl.incr_ns;
+      pps_en_seen  <= tb_ctl.pps_out_en;
+    end
+  end
+
+  function automatic longint unsigned write_cycle();
+    return (aw_done_cycle > w_done_cycle) ? aw_done_cycle : w_done_cycle;
+  endfunction
+
   task automatic idle_bus();
     awvalid = 1'b0;
     wvalid  = 1'b0;
@@ -895,11 +922,15 @@ module tb_ctrl;
     write_ok(REG_TB_CTRL, 32'h2);
     next_cycle();
     check(step_pulses == prior + 1, "step did not pulse once");
+    check(step_cycle == write_cycle() + 2, $sformatf(
+          "step pulse %0d cycles after the write handshake, expected 2", step_cycle - write_cycle()
+          ));
     check(seen_tb_ctl.step_sec == sec && seen_tb_ctl.step_ns == ns, "step value");
     prior = adjust_pulses;
     write_ok(REG_TB_CTRL, 32'h4);
     next_cycle();
     check(adjust_pulses == prior + 1, "adjust did not pulse once");
+    check(adjust_cycle == write_cycle() + 2, "adjust pulse not 2 cycles after the handshake");
     check(seen_tb_ctl.adjust_ns == adjust, "adjust value");
     // Snapshot
     tb_stat.tod_sec  = {16'(rnd()), rnd()};
@@ -927,12 +958,16 @@ module tb_ctrl;
     read_expect(REG_TB_PPS_SEC_HI, 32'(tb_stat.pps_sec[47:32]), "1PPS seconds high");
     read_expect(REG_TB_PPS_NS, tb_stat.pps_ns, "1PPS ns");
     read_expect(REG_TB_PPS_FRAC, tb_stat.pps_frac, "1PPS fraction");
+    write_ok(REG_TB_PPS_CTRL, 32'h0000_0000);
+    check(!tb_ctl.pps_out_en, "1PPS output still enabled after a write of 0");
     write_ok(REG_TB_PPS_CTRL, 32'h0005_0001);
+    check(pps_en_cycle == write_cycle() + 2, "1PPS enable not in force 2 cycles after the write");
     read_expect(REG_TB_PPS_CTRL, 32'h0005_0003, "1PPS valid bit survives a write of 0");
     check(tb_ctl.pps_out_en && tb_ctl.pps_out_cycles == 16'd5, "1PPS output controls");
     write_ok(REG_TB_PPS_CTRL, 32'h0005_0003);
     read_expect(REG_TB_PPS_CTRL, 32'h0005_0001, "1PPS valid bit cleared by a write of 1");
     write_ok(REG_TB_INCR_NS, 32'h7);
+    check(incr_cycle == write_cycle() + 2, "increment not in force 2 cycles after the write");
     write_ok(REG_TB_INCR_FRAC, 32'h1234_5678);
     check(tb_ctl.incr_ns == 8'd7 && tb_ctl.incr_frac == 32'h1234_5678, "increment controls");
   endtask
