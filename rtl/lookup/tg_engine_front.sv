@@ -1,5 +1,5 @@
 // Command and learning front end of the update engine. We take one table
-// command, learn request or aging turn at a time, in that order of priority,
+// command, aging turn or learn request at a time, in that order of priority,
 // read the two master rows of the key and decide on the row write. A cuckoo
 // walk or a sweep runs in its own module while we wait, and the command is
 // answered once its last row write has reached every copy.
