@@ -197,6 +197,12 @@ request and a hit with its hit bit clear sends a refresh. They are held until
 the frame ends and dropped if the frame is bad, so a bad frame never teaches
 the table anything.
 
+The engine takes one job at a time: a table command first, then an aging visit
+that is due, then a learn request. Aging goes ahead of learning because a
+steady stream of new addresses would otherwise hold the sweep off for good.
+The sweep timer counts the visits that fall due while the engine is busy, up
+to 15, so a long command delays the sweep but does not make it skip a row.
+
 Buffer manager
 --------------
 
