@@ -81,8 +81,9 @@ RAMs and synchronizers are only used through the wrappers in ``rtl/common``,
 and the concurrent assertions sit in checker modules in ``rtl/chk``, bound to
 the units.
 
-Every array over 4,096 bits sits behind a RAM wrapper, except the flop arrays
-below, which are read or written in every entry at once. Sizes are for the
+Arrays over 4,096 bits sit behind a RAM wrapper, which maps them to macros in
+the layout build. The time base and the statistics keep the two flop arrays
+below, because every entry is read or written at once. Sizes are for the
 32-port build.
 
 .. list-table::
