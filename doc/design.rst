@@ -81,6 +81,26 @@ RAMs and synchronizers are only used through the wrappers in ``rtl/common``,
 and the concurrent assertions sit in checker modules in ``rtl/chk``, bound to
 the units.
 
+Arrays over 4,096 bits sit behind a RAM wrapper, which maps them to macros in
+the layout build. The time base and the statistics keep the two flop arrays
+below, because every entry is read or written at once. Sizes are for the
+32-port build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - array
+     - bits
+     - why it stays in flops
+   * - port time registers (``tg_time_dist``), 33 x 152
+     - 5,016
+     - every port reads its own copy of the time in every cycle, and the last
+       distribution stage sits next to each port
+   * - counter accumulators (``tg_stats``), 33 x (2 x 26 + 21 x 12)
+     - 10,032
+     - every accumulator can take an increment in the same cycle
+
 Frames inside the switch
 ------------------------
 
@@ -137,13 +157,25 @@ order: a DA lookup of one of its two ports (a held one first), the next row
 write from the update engine, then the oldest SA lookup. An SA lookup not
 served within four cycles is dropped and counted.
 
+The master and every copy are the same table store (``tg_table_store``): one
+one-port RAM per way for each of the unicast and multicast tables, one for the
+VLAN table, and the two stashes in flops. The store takes one access a cycle,
+the init clear first, then a row write, then the reads its owner asks for, and
+writes the rows and the stash at the same clock edge. Only the choice of
+access differs between the two owners.
+
 The unicast and multicast tables are two-way cuckoo hashes with four entries
 per bucket. We sized them at 1,280 and 640 buckets per way, 25% above the 8,192
 and 4,096 entries that must always fit, because a two-way table with four-entry
 buckets fills to only about 95%. An eight-entry stash per table, searched with
 the buckets, catches what cuckoo moves cannot place. The two bucket hashes are
-different CRC-16 functions, and the bucket index is the hash times the bucket
-count, shifted down, never a divide.
+different CRC-16 functions (polynomials 0x1021 and 0x8BB7), and the bucket
+index is the hash times the bucket count, shifted down, never a divide. The
+index comes from the top bits of the CRC, so the polynomial must carry the last
+key bits well up into them. With 0x8005 it did not: keys that differ only in
+their low bits, such as a vendor's block of MAC addresses or a run of
+market-data groups, landed in about a third of the way-1 buckets, and a table
+of such keys filled at about 65%.
 
 The multicast bucket hashes the VID and the group's low 23 bits, which the
 multicast MAC DA already carries, so the RAM read starts from the first word.
@@ -165,6 +197,12 @@ Learning requests come from the SA lookups. A miss or a move sends a learn
 request and a hit with its hit bit clear sends a refresh. They are held until
 the frame ends and dropped if the frame is bad, so a bad frame never teaches
 the table anything.
+
+The engine takes one job at a time: a table command first, then an aging visit
+that is due, then a learn request. Aging goes ahead of learning because a
+steady stream of new addresses would otherwise hold the sweep off for good.
+The sweep timer counts the visits that fall due while the engine is busy, up
+to 15, so a long command delays the sweep but does not make it skip a row.
 
 Buffer manager
 --------------

@@ -402,9 +402,11 @@ five words. A PTPv2 event message is one whose messageType (the low four bits
 of its first byte) is 0 to 3, sent either with EtherType 0x88F7 or in UDP to
 destination port 319.
 
-A source address is learned only from a frame that passes step 2. The CPU
-receives at most one copy of a frame, and its header carries the reason
-(``tg_cpu_reason_e``) of the step that put the CPU into the map.
+A source address is learned only from a frame that passes step 2 (see
+`Learning and aging`_). The CPU receives at most one copy of a frame, and its
+header carries the reason (``tg_cpu_reason_e``) of the last step that put the
+CPU into the map. A PTP event message copied to the CPU by step 6 therefore
+carries the PTP reason even when step 3 had already flooded it to the CPU.
 
 At 10G the decision can be taken twice. An early decision from the first 16
 frame bytes drives the copies that cut through, and the final decision from the
@@ -504,18 +506,80 @@ its own 64 pages of 256 bytes.
 Learning and aging
 ~~~~~~~~~~~~~~~~~~
 
-On a port with learning on, the source address of every good frame is looked up
-in the unicast table. Group and all-zero source addresses are never learned. A missing address is learned as a dynamic entry on the
-ingress port, an address found on another port is moved there, and a found
-entry is marked as hit. Requests from a frame are held until the frame ends and
-are discarded if it is bad. A static entry is never moved or aged. Learned,
-moved, aged and table-full events are sent to the CPU as event messages.
+The switch learns source addresses in hardware. A frame teaches its source
+address when all of these hold:
 
-The aging sweep visits every unicast entry once per ``AGING_PERIOD`` x 65,536
-cycles. It clears the hit bit of an entry that has it set and deletes a dynamic
-entry whose hit bit is already clear. An idle dynamic entry therefore leaves
-the table between one and two periods after its last frame. A period of 0
-stops aging.
+* learning is on for the ingress port (``PORT_CFG[5]`` in the receive settings
+  the frame started with);
+* the frame is good, with no FCS error, runt, oversize or code error, and was
+  not cut by a stop of its port;
+* the ingress port is a member of the frame's VLAN (step 2 of `Forwarding`_);
+* the source address is neither a group address (bit 0 of its first byte set)
+  nor all zero.
+
+Frames from the CPU never teach. A frame that is dropped later, at admission or
+because its map is empty, still teaches. The source address is looked up with
+the frame's VID, and the outcome depends on what is found:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 40 24
+
+   * - found
+     - change
+     - event
+   * - nothing
+     - a dynamic entry on the ingress port with its hit bit set
+     - learned
+   * - nothing, and no place for it
+     - none, the table is unchanged
+     - table full
+   * - a dynamic entry on another port
+     - the entry moves to the ingress port and its hit bit is set
+     - moved
+   * - a dynamic entry on the ingress port, hit bit clear
+     - the hit bit is set (a refresh)
+     - none
+   * - a dynamic entry on the ingress port, hit bit set
+     - none
+     - none
+   * - a static entry
+     - none, its port and hit bit stay as the CPU wrote them
+     - none
+
+A learn request is made once the frame has ended good, and the change follows
+a few cycles later when the update engine is free (table commands and aging
+visits go first), so frames that start before
+the change may still see the old entry. Every change is made in every table
+copy before its event message is queued, so a frame that starts after the
+event has been taken on ``m_axis`` sees the new entry. Two frames with the same
+new source address close together both ask, and the second finds the entry
+learned by the first, so the CPU sees one learned event. A request is lost
+when the source lookup is not served (``SA_DROPS``) or when the port already
+has a request waiting to enter the learn queue (``LEARN_DROPS``). No event is
+sent for a lost request, and the next frame from the address asks again.
+
+The aging sweep visits the unicast table row by row. It ticks every 16 x
+``AGING_PERIOD`` cycles and visits one slot per tick, in the order of the
+entry index: slots 0 to 1,279 are the buckets of way 0, slots 1,280 to 2,559
+those of way 1, slots 2,560 to 2,567 the stash entries, and slots 2,568 to
+4,095 visit nothing. A whole pass therefore takes ``AGING_PERIOD`` x 65,536
+cycles. The slot of an entry is its index divided by 4 for the buckets and
+2,560 plus the stash slot for the stash (see `Format and capacity`_). A visit
+is made when the update engine is next free, after any table command that is
+waiting but ahead of learn requests. Visits that fall due while the engine is
+busy are kept in order, up to 15 of them, so a busy engine delays the sweep
+but does not skip a slot. At each visit every dynamic entry of the slot whose
+hit bit is set has it cleared, and every dynamic entry whose hit bit is
+already clear is deleted with an aged event. Static entries and multicast
+entries never age. A dynamic entry is therefore deleted at the second visit
+after the last frame that refreshed it, between one and two passes later. The
+ticks start when ``STATUS.init_done`` is set. A period of 0 stops the ticks,
+and a later nonzero period starts counting again from its write while the
+sweep goes on from the slot it had reached.
+
+An entry inserted by the CPU, static or dynamic, starts with its hit bit set.
+``TBL_OP_FLUSH_DYNAMIC`` deletes every dynamic unicast entry without events.
 
 Timestamps
 ----------
@@ -524,29 +588,96 @@ Time base
 ~~~~~~~~~
 
 The time of day has 48-bit seconds, 32-bit nanoseconds and a 32-bit fraction of
-a nanosecond. Each cycle it advances by ``TB_INCR_NS`` plus
-``TB_INCR_FRAC`` x 2\ :sup:`-32` ns, and the nanoseconds wrap into the
-seconds at 10\ :sup:`9`. A free-running time in units of 2\ :sup:`-16` ns (48
-bits, wrapping) advances by the same increment and is never stepped or
-adjusted. Both are zero at the block reset and advance every cycle after it.
-Every port sees the same time in the same cycle, the time of that cycle, so a
-testbench can take the origin from one snapshot.
+a nanosecond. Each cycle it advances by the increment, ``TB_INCR_NS`` plus
+``TB_INCR_FRAC`` x 2\ :sup:`-32` ns, and the nanoseconds wrap into the seconds
+at 10\ :sup:`9`. A free-running time advances by the same increment and is
+never stepped or adjusted, so residence times are unaffected by a step or an
+adjust.
 
-The CPU can step the time of day, add a signed offset to it and take a
-snapshot of it (``TB_CTRL``). A step sets seconds and nanoseconds and clears
-the fraction. A step to 10\ :sup:`9` ns or more is ignored. An adjust adds
-``TB_ADJUST_NS`` as a signed count of nanoseconds, carrying into or borrowing
-from the seconds, and an offset of a second or more either way is ignored.
-Step, adjust and a change of the increment take effect a few cycles after the
-register write, all in the same update, and never change the free-running
-time, so residence times are unaffected.
+Cycles are numbered as the testbench samples them: a signal is high in cycle
+``n`` when it is high at the clock edge that ends cycle ``n``, and a register
+loaded at that edge shows its new value in cycle ``n + 1``.
 
-A rising edge of ``pps_in`` is captured with the time of day of the cycle in
-which the synchronizer first registered it, in ``TB_PPS_SEC_*``, ``TB_PPS_NS``
-and ``TB_PPS_FRAC``, and sets the capture-valid bit. A level that is already
-high when reset ends is not an edge. When enabled, ``pps_out`` is asserted from
-the first cycle of each second of the time of day for ``TB_PPS_CTRL[31:16]``
-cycles (one cycle for 0).
+Let ``r`` be the first cycle in which ``rst_n`` is high. The logic leaves reset
+in cycle ``r + 2``, and in that cycle the time of day and the free-running time
+are both exactly zero. With ``F(n)`` a count of 2\ :sup:`-32` ns, ``F(r + 2)``
+is 0 and ``F(n) = F(n - 1) + I(n)``, where ``I(n)`` is the increment in force
+for cycle ``n`` in 2\ :sup:`-32` ns. Then:
+
+* the free-running time of cycle ``n`` is ``floor(F(n) / 2^16) mod 2^48`` in
+  units of 2\ :sup:`-16` ns;
+* without steps or adjusts, the time of day of cycle ``n`` is ``F(n)`` split
+  into seconds, nanoseconds and fraction, with ``F(n) mod 2^32`` as the
+  fraction;
+* a timestamp carries the top 16 bits of the fraction, truncated.
+
+Every port, the ingress and departure stamps, the snapshot and the 1PPS capture
+use the time of day and free-running time of the current cycle, exactly as
+above. The time base runs ahead of its distribution registers by their depth,
+so no port sees the time late.
+
+Step, adjust and increment
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A register write is timed from its write cycle ``w``, the cycle in which the
+later of its address and data handshakes completes at the AXI4-Lite pins (the
+cycle of both when they complete together). The register takes the data at the
+end of cycle ``w + 1``, and ``s_axil_bvalid`` is first high in cycle ``w + 2``.
+
+A step, an adjust and an increment change all act on the time of cycle
+``w + 8``. The time of cycle ``w + 7`` is not affected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - write
+     - effect
+   * - ``TB_CTRL[1]``, step
+     - the time of day of cycle ``w + 8`` is ``TB_SEC_HI``:``TB_SEC_LO``
+       seconds and ``TB_NS`` nanoseconds with a zero fraction, and counting
+       goes on from there. A step to 10\ :sup:`9` ns or more is ignored.
+   * - ``TB_CTRL[2]``, adjust
+     - the time of day of cycle ``w + 8`` is that of cycle ``w + 7``, plus
+       ``I(w + 8)``, plus ``TB_ADJUST_NS`` as a signed count of nanoseconds,
+       carrying into or borrowing from the seconds. An offset of 10\ :sup:`9`
+       ns or more either way is ignored.
+   * - ``TB_INCR_NS`` or ``TB_INCR_FRAC``
+     - ``I(n)`` takes the new value for every ``n`` from ``w + 8`` on, for the
+       time of day and the free-running time alike. The two registers are
+       separate writes, each timed from its own write cycle.
+   * - ``TB_CTRL[0]``, snapshot
+     - ``TB_SEC_LO``, ``TB_SEC_HI``, ``TB_NS`` and ``TB_FRAC`` read back the
+       time of day of cycle ``w + 1``, with the whole 32-bit fraction.
+
+A step or adjust uses the argument registers as they stand when ``TB_CTRL`` is
+written, so the arguments are written first. For example, a step written with
+``w = 1000`` to 5 s and 999,999,998 ns at the reset increment gives
+5.999999998 s in cycle 1008, 6.000000001103 s in cycle 1009 (the first cycle
+of second 6) and 6.000000004206 s in cycle 1010.
+
+1PPS
+~~~~
+
+A rising edge of ``pps_in`` is a cycle ``c`` in which ``pps_in`` is high while
+it was low in cycle ``c - 1``, with ``c - 1`` no earlier than ``r + 2``. A
+level that is already high when reset ends is therefore not an edge. The input
+passes a two-flop synchronizer, and the capture takes those two cycles back
+out: ``TB_PPS_SEC_*``, ``TB_PPS_NS`` and ``TB_PPS_FRAC`` hold the time of day
+of cycle ``c`` with the whole fraction. They and the capture-valid bit
+(``TB_PPS_CTRL[1]``) show the new capture from cycle ``c + 4``. A later edge
+overwrites the capture.
+
+A cycle ``m`` starts a second when its seconds are one more than those of cycle
+``m - 1`` because the nanoseconds passed 10\ :sup:`9`, by counting or by a
+positive adjust. A step never starts a second, even one that lands on 0 ns,
+and neither does a negative adjust. When ``TB_PPS_CTRL[0]`` is set in cycle
+``m - 1``, ``pps_out`` rises in cycle ``m`` and stays high for ``W`` cycles,
+``m`` to ``m + W - 1``, where ``W`` is ``TB_PPS_CTRL[31:16]`` in cycle ``m - 1``
+(1 for 0). A second that starts during a pulse starts a new pulse there. A
+write of ``TB_PPS_CTRL`` with write cycle ``w`` is in force from cycle
+``w + 2``, so clearing the enable takes ``pps_out`` low from cycle ``w + 3``,
+ending a pulse early. ``pps_out`` is low in reset and until enabled.
 
 Ingress stamp
 ~~~~~~~~~~~~~
@@ -689,13 +820,16 @@ whole good frames reach the CPU.
      - cause
    * - 1
      - ``CPU_REASON_UC_MISS``
-     - unicast DA not found, sent by ``uc_miss_cpu``
+     - unicast DA not found, flooded to the CPU as a VLAN member or sent by
+       ``uc_miss_cpu``
    * - 2
      - ``CPU_REASON_MC_MISS``
-     - multicast miss, sent by ``mc_miss_cpu``
+     - multicast miss, flooded to the CPU as a VLAN member or sent by
+       ``mc_miss_cpu``
    * - 3
      - ``CPU_REASON_BCAST``
-     - broadcast, sent by ``bcast_cpu``
+     - broadcast, flooded to the CPU as a VLAN member or sent by
+       ``bcast_cpu``
    * - 4
      - ``CPU_REASON_IGMP``
      - IGMP trap
@@ -709,7 +843,9 @@ whole good frames reach the CPU.
      - ``CPU_REASON_INJECT``
      - not sent, since injected frames never go to the CPU
 
-An event message is a single beat with ``tlast`` set and bit 127 set:
+Learned, moved, aged and table-full events reach the CPU as event messages.
+An event message is a single beat with ``tlast`` set, ``tkeep`` all ones and
+bit 127 set:
 
 .. list-table:: Event message
    :header-rows: 1
@@ -721,18 +857,28 @@ An event message is a single beat with ``tlast`` set and bit 127 set:
    * - ``[14:3]``
      - VID
    * - ``[62:15]``
-     - MAC address
+     - MAC address, first byte on the wire in ``[62:55]``
    * - ``[68:63]``
-     - port
+     - port: the ingress port for learned, moved and table full, the entry's
+       port for aged
    * - ``[74:69]``
-     - old port (moved)
+     - the entry's old port for moved, the same as ``[68:63]`` otherwise
    * - ``[127]``
      - 1
+   * - other
+     - zero
 
-Events travel between frames and never inside one. When their queue is full an
-event is dropped and counted in ``EVENT_DROPS``. A CPU that stops reading
-holds only its own copies. Other traffic keeps its latency and rate, and CPU
-copies beyond the page limit are dropped and counted.
+Bit 127 of a frame's header beat is the top bit of the stamp fraction and can
+be set, but a header beat never has ``tlast``, so a beat that follows a
+``tlast`` is an event exactly when it has ``tlast`` set itself.
+
+The events are queued in the order the update engine makes them. The queue
+holds eight, and an event that finds it full, or finds the CPU port stopped, is
+dropped and counted in ``EVENT_DROPS``. Events already queued when the CPU
+port stops are still delivered. Events travel between frames and never inside one. When both
+wait, the stream alternates between one event and one frame. A CPU that stops
+reading holds only its own copies and events. Other traffic keeps its latency
+and rate, and CPU copies beyond the page limit are dropped and counted.
 
 Register bus
 ------------
@@ -743,8 +889,10 @@ and every other address, unaligned ones included, answers SLVERR, with read
 data 0 and no effect for a write. Byte strobes are honoured, so a write changes
 only the bytes whose ``wstrb`` bit is set. Fields that are read-only, and the
 bits of a register that no field uses, ignore writes and read as 0. Write-only
-registers read as 0. Plain registers answer a read in the cycle after the
-address is taken, and counters a few cycles later.
+registers read as 0. A read of a plain register whose address handshake is in
+cycle ``a`` returns the value the register holds in cycle ``a + 1``, with
+``s_axil_rvalid`` first high in cycle ``a + 3``. Counters answer a few cycles
+later.
 
 Registers
 ~~~~~~~~~
@@ -1323,8 +1471,10 @@ accept either order.
      - the step is applied and the adjust is ignored.
    * - snapshot with step or adjust in the same write
      - the snapshot holds the time before the step or adjust.
-   * - 1PPS capture and a clear of capture valid in the same cycle
-     - the capture wins and capture valid stays set.
+   * - 1PPS edge in cycle ``c`` and a clear of capture valid with write cycle
+       ``c + 2``
+     - the capture wins and capture valid stays set. A clear with write cycle
+       ``c + 3`` or later clears it.
    * - bad FCS found after copies have started
      - every copy on the wire is stomped and every buffered copy dropped.
    * - soft reset or disable during a frame

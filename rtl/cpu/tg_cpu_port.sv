@@ -32,7 +32,7 @@ module tg_cpu_port
     output logic [CYCLE_W-1:0] cpu_ibm_sof_cycle,
     output tg_fwd_t cpu_ibm_fwd,
     input logic [PAGE_CNT_W-1:0] ibm_cpu_free_pages,
-    input logic ibm_cpu_init_done,
+    input logic init_done,
 
     // CPU egress
     input tg_launch_t arb_egress_launch,
@@ -69,6 +69,7 @@ module tg_cpu_port
   logic event_valid;
   tg_event_t event_head;
   logic event_pop;
+  logic port_stopped;
   // The overflow pulse has no counter and is watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic overflow_drop;
@@ -89,7 +90,7 @@ module tg_cpu_port
       .cpu_ibm_sof_cycle(cpu_ibm_sof_cycle),
       .cpu_ibm_fwd(cpu_ibm_fwd),
       .ibm_cpu_free_pages(ibm_cpu_free_pages),
-      .ibm_cpu_init_done(ibm_cpu_init_done),
+      .init_done(init_done),
       .inject_drop(inject_drop)
   );
 
@@ -110,12 +111,14 @@ module tg_cpu_port
       .overflow_drop(overflow_drop)
   );
 
+  assign port_stopped = !ctl.enable || ctl.soft_reset;
+
   tg_cpu_event_queue #(
       .DEPTH(EVENT_DEPTH)
   ) u_event_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .soft_reset(ctl.soft_reset),
+      .port_stopped(port_stopped),
       .lookup_cpu_event(lookup_cpu_event),
       .cpu_lookup_event_ready(cpu_lookup_event_ready),
       .event_valid(event_valid),

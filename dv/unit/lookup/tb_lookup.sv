@@ -533,8 +533,10 @@ module tb_lookup;
   // Events towards the CPU, taken with random backpressure
   tg_event_t event_log[$];
 
+  bit events_held;
+
   always @(negedge clk) begin
-    if (rst_n) cpu_lookup_event_ready = (rand_below(4) != 0);
+    if (rst_n) cpu_lookup_event_ready = !events_held && (rand_below(4) != 0);
   end
 
   always @(posedge clk) begin
@@ -545,9 +547,11 @@ module tb_lookup;
 
   int unsigned sa_drops;
   int unsigned learn_drops;
+  int unsigned event_drops;
   always @(posedge clk) begin
     if (rst_n && lookup_stat_evt.sa_lookup_drop) sa_drops++;
     if (rst_n && lookup_stat_evt.learn_drop) learn_drops++;
+    if (rst_n && lookup_stat_evt.event_drop) event_drops++;
   end
 
   // Watchdog
@@ -1354,6 +1358,136 @@ module tb_lookup;
     close_test("aging");
   endtask
 
+  // An idle address must still age out while every other port keeps the
+  // learn queue full of new addresses
+  task automatic test_aging_under_learning();
+    tg_tbl_rsp_t rsp;
+    logic [47:0] idle_mac;
+    logic [11:0] idle_vid;
+    longint start;
+    frame_t frame;
+    int unsigned drops_before;
+    int unsigned idle_port;
+
+    idle_port = 0;
+    while (!vlan_member[port_vid[idle_port]][idle_port]) idle_port++;
+    frame = base_frame(48'hFFFF_FFFF_FFFF, port_vid[idle_port], idle_port);
+    frame.is_tagged = 0;
+    idle_mac = frame.sa;
+    idle_vid = port_vid[idle_port];
+    tx_q[idle_port].push_back(frame);
+    wait_idle();
+    repeat (200) @(posedge clk);
+    tbl_cmd(TBL_OP_LOOKUP, TBL_UC, idle_vid, idle_mac, '0, '0, 0, 0, 0, rsp);
+    if (rsp.status != TBL_OK)
+      fail($sformatf("idle address not learned on port %0d: %s", idle_port, rsp.status.name()));
+
+    event_log.delete();
+    drops_before = learn_drops;
+    global_cfg.aging_period = 32'd1;
+    start = cycle_q;
+    while (cycle_q < start + 3 * 65536 + 20000) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (port != idle_port && tx_q[port].size() < 2 && vlan_member[port_vid[port]][port]) begin
+          frame = base_frame(48'hFFFF_FFFF_FFFF, port_vid[port], port);
+          frame.is_tagged = 0;
+          frame.len = 64;
+          tx_q[port].push_back(frame);
+        end
+      end
+      @(posedge clk);
+    end
+    wait_idle();
+    global_cfg.aging_period = 32'd0;
+    repeat (200) @(posedge clk);
+
+    tbl_cmd(TBL_OP_LOOKUP, TBL_UC, idle_vid, idle_mac, '0, '0, 0, 0, 0, rsp);
+    if (rsp.status != TBL_NOT_FOUND) fail("idle address kept while learning was busy");
+    if (!event_seen(EVT_AGED, idle_mac, idle_port, 0)) fail("no aged event for the idle address");
+    if (learn_drops == drops_before) fail("learn queue never overflowed, so the load was light");
+
+    tbl_cmd(TBL_OP_FLUSH_DYNAMIC, TBL_UC, '0, '0, '0, '0, 0, 0, 0, rsp);
+    if (rsp.status != TBL_OK) fail("flush refused");
+    foreach (uc_model[key]) begin
+      if (!uc_model[key].is_static) uc_model.delete(key);
+    end
+    close_test("aging under learning");
+  endtask
+
+  // Keys that differ only in their low bits, as a vendor's MAC block or a
+  // run of market-data groups does, must fill both tables to capacity
+  task automatic test_structured_fill();
+    tg_tbl_rsp_t rsp;
+    tg_tbl_status_e status;
+    int unsigned refused;
+
+    wait_idle();
+    foreach (uc_model[key]) begin
+      tbl_cmd(TBL_OP_DELETE, TBL_UC, key[59:48], key[47:0], '0, '0, 0, 0, 0, rsp);
+      if (rsp.status != TBL_OK) fail("unicast delete before the structured fill");
+    end
+    uc_model.delete();
+    foreach (mc_model[key]) begin
+      tbl_cmd(TBL_OP_DELETE, TBL_MC, key[43:32], {16'h0, key[31:0]}, '0, '0, 0, 0, 0, rsp);
+      if (rsp.status != TBL_OK) fail("group delete before the structured fill");
+    end
+    mc_model.delete();
+
+    refused = 0;
+    for (int unsigned index = 0; index < UC_FILL; index++) begin
+      uc_insert(12'(100 + index % 8), 48'h0016_3E00_0000 + 48'(index / 8), index % NUM_PORTS, 1,
+                status);
+      if (status != TBL_OK) refused++;
+    end
+    if (refused != 0)
+      fail($sformatf("%0d of %0d sequential unicast keys refused", refused, UC_FILL));
+
+    refused = 0;
+    for (int unsigned index = 0; index < MC_FILL; index++) begin
+      mc_insert(12'(100 + index % 2), 32'hEF01_0000 + 32'(index / 2), ALL_PORTS, status);
+      if (status != TBL_OK) refused++;
+    end
+    if (refused != 0) fail($sformatf("%0d of %0d sequential groups refused", refused, MC_FILL));
+    close_test("structured fill");
+  endtask
+
+  // Events that meet a full queue while the CPU side holds back are dropped
+  // and counted as event drops, never as learn drops
+  task automatic test_event_drop();
+    int unsigned port;
+    int unsigned learn_before;
+    int unsigned event_before;
+    frame_t frame;
+
+    port = 0;
+    while (!vlan_member[port_vid[port]][port]) port++;
+    port_cfg[port].learn_en = 1'b1;
+    events_held = 1;
+    repeat (4) @(posedge clk);
+    event_log.delete();
+    learn_before = learn_drops;
+    event_before = event_drops;
+    for (int unsigned index = 0; index < 8; index++) begin
+      frame = base_frame(48'hFFFF_FFFF_FFFF, port_vid[port], port);
+      frame.is_tagged = 0;
+      tx_q[port].push_back(frame);
+      repeat (60) @(posedge clk);
+    end
+    wait_idle();
+    repeat (400) @(posedge clk);
+    events_held = 0;
+    repeat (100) @(posedge clk);
+    if (event_drops - event_before != 4) begin
+      fail($sformatf(
+           "%0d events dropped with the CPU side held, expected 4", event_drops - event_before));
+    end
+    if (event_log.size() != 4)
+      fail($sformatf("%0d events delivered, expected 4", event_log.size()));
+    if (learn_drops != learn_before) fail("event drops counted as learn drops");
+    port_cfg[port].learn_en = 1'b0;
+    close_test("event_drop");
+  endtask
+
   // Back-to-back one-word runts on both ports of a pair leave no cycle for
   // SA lookups, which must then be dropped and counted
   task automatic test_sa_drop();
@@ -1471,6 +1605,7 @@ module tb_lookup;
     rst_n = 1'b0;
     ctrl_lookup_cmd = '0;
     cpu_lookup_event_ready = 1'b1;
+    events_held = 0;
     model_checks_early = 1;
     driver_no_gaps = 0;
     global_cfg = '0;
@@ -1513,8 +1648,11 @@ module tb_lookup;
     test_delete_reinsert();
     test_learning();
     test_aging();
+    test_aging_under_learning();
     test_sa_drop();
     test_tagged_early();
+    test_structured_fill();
+    test_event_drop();
 
     $display("  SA lookups dropped %0d, learn requests dropped %0d", sa_drops, learn_drops);
     if (pair_waits == 0) begin
