@@ -421,7 +421,8 @@ package tg_pkg;
     logic drop_admission;
     logic drop_cpu_limit;
     logic drop_disabled;
-    logic decision_stomp;
+    // Copies stomped by the final decision, one count per frame
+    logic [PORT_W-1:0] decision_stomp;
   } tg_ibm_evt_t;
 
   typedef struct packed {

@@ -36,6 +36,10 @@ module tg_stats
     if (counter == 32'(CNT_RX_BYTES) || counter == 32'(CNT_TX_BYTES)) begin
       return BYTE_ACC_W;
     end
+    // Up to one stomped copy per port in every event
+    if (counter == 32'(CNT_DECISION_STOMP)) begin
+      return EVENT_ACC_W + PORT_W;
+    end
     return EVENT_ACC_W;
   endfunction
 

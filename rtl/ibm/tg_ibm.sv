@@ -99,7 +99,8 @@ module tg_ibm
   logic drop_admission;
   logic drop_cpu_limit;
   logic drop_disabled;
-  logic decision_stomp;
+  logic [NUM_XPORTS-1:0] decision_stomp_map;
+  logic [NUM_XPORTS-1:0] decision_stomp_map_q;
 
   tg_ibm_free_list u_free_list (
       .clk(clk),
@@ -172,7 +173,7 @@ module tg_ibm
       .drop_vlan(drop_vlan),
       .drop_admission(drop_admission),
       .drop_cpu_limit(drop_cpu_limit),
-      .decision_stomp(decision_stomp)
+      .decision_stomp_map(decision_stomp_map)
   );
 
   // Two bypass units take alternate frames. At 25G the final result of a
@@ -292,13 +293,22 @@ module tg_ibm
   assign free_pages = fl_count;
   assign init_done  = fl_init_done;
 
+  // Stomped copies are counted a cycle later, off the registered map
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_stomp_map_q <= '0;
+    end else begin
+      decision_stomp_map_q <= decision_stomp_map;
+    end
+  end
+
   always_comb begin
     ibm_stat_evt = '0;
     ibm_stat_evt.drop_vlan = drop_vlan;
     ibm_stat_evt.drop_admission = drop_admission;
     ibm_stat_evt.drop_cpu_limit = drop_cpu_limit;
     ibm_stat_evt.drop_disabled = drop_disabled;
-    ibm_stat_evt.decision_stomp = decision_stomp;
+    ibm_stat_evt.decision_stomp = PORT_W'($countones(decision_stomp_map_q));
   end
 
 endmodule

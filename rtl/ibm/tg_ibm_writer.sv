@@ -72,7 +72,7 @@ module tg_ibm_writer
     output logic drop_vlan,
     output logic drop_admission,
     output logic drop_cpu_limit,
-    output logic decision_stomp
+    output logic [NUM_XPORTS-1:0] decision_stomp_map
 );
 
   localparam logic [NUM_XPORTS-1:0] CPU_BIT = NUM_XPORTS'(1) << CPU_PORT;
@@ -96,7 +96,6 @@ module tg_ibm_writer
   // Decision
   logic cur_first_seen_q;
   logic cur_first_early_q;
-  logic [NUM_XPORTS-1:0] cur_early_map_q;
   logic cur_fast_pending_q;
   logic [NUM_XPORTS-1:0] cur_launched_q;
   logic cur_final_known_q;
@@ -261,8 +260,7 @@ module tg_ibm_writer
   assign drop_vlan = enq_fire && final_fwd.drop;
   assign drop_admission = enq_fire && !cur_admitted_q && (queued_map != '0);
   assign drop_cpu_limit = enq_fire && cur_admitted_q && cpu_copy && cpu_over;
-  assign decision_stomp = enq_fire && cur_first_early_q && (launched_map != '0) &&
-      (final_fwd.drop || (final_fwd.port_map != cur_early_map_q));
+  assign decision_stomp_map = (enq_fire && cur_first_early_q) ? bypass_stomp : '0;
 
   // Writer reference release
   logic release_fire;
@@ -320,7 +318,6 @@ module tg_ibm_writer
       cur_released_q <= 1'b0;
       cur_first_seen_q <= 1'b0;
       cur_first_early_q <= 1'b0;
-      cur_early_map_q <= '0;
       cur_fast_pending_q <= 1'b0;
       cur_launched_q <= '0;
       cur_final_known_q <= 1'b0;
@@ -360,7 +357,6 @@ module tg_ibm_writer
       if (fwd_first) begin
         cur_first_seen_q <= 1'b1;
         cur_first_early_q <= !fwd.final_dec;
-        cur_early_map_q <= fwd.port_map;
         cur_fast_pending_q <= fast_ok;
       end
       if (cur_fast_pending_q) begin
@@ -392,8 +388,7 @@ module tg_ibm_writer
         cur_released_q <= 1'b0;
         cur_first_seen_q <= 1'b0;
         cur_first_early_q <= 1'b0;
-        cur_early_map_q <= '0;
-        cur_fast_pending_q <= 1'b0;
+          cur_fast_pending_q <= 1'b0;
         cur_launched_q <= '0;
         cur_final_known_q <= 1'b0;
         cur_final_q <= '0;

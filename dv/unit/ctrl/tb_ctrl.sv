@@ -369,7 +369,7 @@ module tb_ctrl;
       if (ibm_stat_evt[port].drop_admission) model_count[port][CNT_DROP_ADMISSION] += 1;
       if (ibm_stat_evt[port].drop_cpu_limit) model_count[port][CNT_DROP_CPU_LIMIT] += 1;
       if (ibm_stat_evt[port].drop_disabled) model_count[port][CNT_DROP_DISABLED] += 1;
-      if (ibm_stat_evt[port].decision_stomp) model_count[port][CNT_DECISION_STOMP] += 1;
+      model_count[port][CNT_DECISION_STOMP] += int'(ibm_stat_evt[port].decision_stomp);
       if (tx_stat_evt[port].valid) begin
         model_count[port][CNT_TX_FRAMES] += 1;
         model_count[port][CNT_TX_BYTES] += tx_stat_evt[port].len;
@@ -429,7 +429,7 @@ module tb_ctrl;
             rx_stat_evt[port].oversize = rnd() % 4 != 0;
             rx_stat_evt[port].code_err = rnd() % 4 != 0;
           end
-          ibm_stat_evt[port] = 5'(rnd() | rnd());
+          ibm_stat_evt[port] = $bits(tg_ibm_evt_t)'(rnd() | rnd());
           tx_stat_evt[port].valid = 1'b1;
           tx_stat_evt[port].len = LEN_W'(rnd());
           tx_stat_evt[port].cut = rnd() % 2 == 0;

@@ -766,9 +766,9 @@ module tb_ibm_port #(
         end
       end
       expect_cpu_limit += int'(frame.cpu_limit_drop);
-      if (frame.has_early && frame.launched != '0 &&
-          (frame.drop || frame.final_map != frame.early_map)) begin
-        expect_stomp++;
+      // Every stomped copy counts, not every frame with stomps
+      if (frame.has_early) begin
+        expect_stomp += $countones(frame.stomp_map());
       end
     end
     check(count_drop_vlan - base_vlan == expect_vlan, $sformatf(
