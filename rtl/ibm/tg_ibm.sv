@@ -44,6 +44,12 @@ module tg_ibm
   logic [PAGE_W-1:0] page_link[PAGES];
   tg_ibm_frame_state_t frame_state[PAGES];
   tg_ibm_frame_meta_t frame_meta[PAGES];
+  logic info_write;
+  logic [PAGE_W-1:0] info_write_frame;
+  tg_ibm_frame_info_t info_write_data;
+  logic info_read;
+  logic [PAGE_W-1:0] info_read_frame;
+  tg_ibm_frame_info_t info_read_data;
 
   // Free list
   logic fl_pop;
@@ -165,6 +171,9 @@ module tg_ibm
       .page_link(page_link),
       .frame_state(frame_state),
       .frame_meta(frame_meta),
+      .info_write(info_write),
+      .info_write_frame(info_write_frame),
+      .info_write_data(info_write_data),
       .enq(enq),
       .sof_evt(sof_evt),
       .alloc_evt(alloc_evt),
@@ -265,13 +274,29 @@ module tg_ibm
       .drop_disabled(drop_disabled)
   );
 
+  tg_ram_1r1w #(
+      .WIDTH($bits(tg_ibm_frame_info_t)),
+      .DEPTH(PAGES)
+  ) u_frame_info (
+      .clk(clk),
+      .ram_write(info_write),
+      .ram_waddr(info_write_frame),
+      .ram_wdata(info_write_data),
+      .ram_read(info_read),
+      .ram_raddr(info_read_frame),
+      .ram_rdata(info_read_data)
+  );
+
   tg_ibm_reader u_reader (
       .clk(clk),
       .rst_n(rst_n),
       .stream_start(stream_start),
+      .egress_fast_map(egress_fast_map),
       .page_link(page_link),
       .frame_state(frame_state),
-      .frame_meta(frame_meta),
+      .info_read(info_read),
+      .info_read_frame(info_read_frame),
+      .info_read_data(info_read_data),
       .bank_wr_valid(bank_wr_valid),
       .bank_wr_bank(bank_wr_addr[BANK_W-1:0]),
       .rd_valid(rd_valid),

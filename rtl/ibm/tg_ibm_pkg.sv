@@ -45,15 +45,29 @@ package tg_ibm_pkg;
     logic [PAGE_W-1:0] frame;
   } tg_ibm_frame_evt_t;
 
-  // Per-frame read facts
+  // Per-frame facts that every queue head reads, kept in flops
   typedef struct packed {
     tg_speed_e speed;
     logic cut_ok;
+  } tg_ibm_frame_meta_t;
+
+  // Per-frame facts read only when a stream starts, kept in RAM
+  typedef struct packed {
+    tg_speed_e speed;
+    logic [WORD_CNT_W-1:0] mtu_words;
     logic [CYCLE_W-1:0] sof_cycle;
     logic [NUM_XPORTS-1:0] untag_map;
     tg_cpu_reason_e cpu_reason;
     logic [VID_W-1:0] vid;
-  } tg_ibm_frame_meta_t;
+  } tg_ibm_frame_info_t;
+
+  // Prefill of a read stream, in sixteenths of a frame of the ingress MTU,
+  // by ingress and egress speed, plus a few words for the read jitter
+  localparam int unsigned PREFILL_FAST_TO_FAST = 12;
+  localparam int unsigned PREFILL_FAST_TO_SLOW = 10;
+  localparam int unsigned PREFILL_SLOW_TO_FAST = 7;
+  localparam int unsigned PREFILL_SLOW_TO_SLOW = 1;
+  localparam int unsigned PREFILL_SLACK_WORDS = 8;
 
   // Per-frame write state, where words and last page follow every committed word
   typedef struct packed {

@@ -1,8 +1,9 @@
 // Read streams and crossbar input of one ingress. Each granted stream reads
 // its frame word by word, never past the last committed word, into a small
 // prefetch FIFO. One RAM read is issued a cycle, round-robin, skipping the
-// bank the writer holds. The crossbar input takes the bypass beat first,
-// otherwise a stream whose egresses all show room.
+// bank the writer holds. The crossbar input takes the bypass beat first, then
+// a stream to a port whose egresses all show room, and a stream to the CPU
+// only when no other stream has a beat to send.
 module tg_ibm_reader
   import tg_pkg::*;
   import tg_ibm_pkg::*;
@@ -11,9 +12,14 @@ module tg_ibm_reader
     input logic rst_n,
 
     input tg_ibm_start_t stream_start,
+    input logic [NUM_XPORTS-1:0] egress_fast_map,
     input logic [PAGE_W-1:0] page_link[PAGES],
     input tg_ibm_frame_state_t frame_state[PAGES],
-    input tg_ibm_frame_meta_t frame_meta[PAGES],
+
+    // Frame facts, one cycle after the read
+    output logic info_read,
+    output logic [PAGE_W-1:0] info_read_frame,
+    input tg_ibm_frame_info_t info_read_data,
 
     // Buffer
     input logic bank_wr_valid,
@@ -45,6 +51,7 @@ module tg_ibm_reader
   logic [STREAMS-1:0] stream_active_q;
   logic [STREAMS-1:0] stream_empty_q;
   logic [STREAMS-1:0] stream_issued_last_q;
+  logic [STREAMS-1:0] stream_cpu_q;
   logic [PAGE_W-1:0] stream_frame_q[STREAMS];
   logic [NUM_XPORTS-1:0] stream_map_q[STREAMS];
   tg_meta_t stream_meta_q[STREAMS];
@@ -52,6 +59,12 @@ module tg_ibm_reader
   logic [PAGE_W-1:0] stream_page_q[STREAMS];
   logic [STREAM_W-1:0] issue_rr_q;
   logic [STREAM_W-1:0] out_rr_q;
+
+  // Meta load, a cycle after the start
+  logic load_valid_q;
+  logic [STREAM_W-1:0] load_stream_q;
+  logic load_fast_q;
+  logic load_cpu_q;
 
   // Read in flight
   logic issue_valid_q;
@@ -180,13 +193,20 @@ module tg_ibm_reader
     end
   end
 
+  // Streams to the CPU reserve no read rate, so they take what the others
+  // leave. The prefill rule counts on this.
+  logic [STREAMS-1:0] out_port_ready;
+  logic [STREAMS-1:0] out_candidates;
+
+  assign out_port_ready = out_ready & ~stream_cpu_q;
+  assign out_candidates = (out_port_ready != '0) ? out_port_ready : out_ready;
   assign out_any = !bypass_out_valid && (out_ready != '0);
   always_comb begin
     out_pick = out_rr_q;
     for (int step = STREAMS - 1; step >= 0; step--) begin
       logic [STREAM_W-1:0] candidate;
       candidate = out_rr_q + STREAM_W'(step);
-      if (out_ready[candidate]) begin
+      if (out_candidates[candidate]) begin
         out_pick = candidate;
       end
     end
@@ -249,12 +269,45 @@ module tg_ibm_reader
   end
   assign stream_free = (stream_active_q | bypass_busy) != '1;
 
+  // Prefill of a read stream. The egress launches the copy once it holds this
+  // many words or the end. A frame of the ingress MTU then cannot underrun at
+  // the read rate left to the stream behind the bypass and the other streams.
+  function automatic logic [WORD_CNT_W-1:0] prefill_words(
+      input tg_speed_e ingress_speed, input logic egress_fast, input logic egress_cpu,
+      input logic [WORD_CNT_W-1:0] mtu_words);
+    localparam int unsigned SCALED_W = WORD_CNT_W + 5;
+    logic [SCALED_W-1:0] words;
+    logic [SCALED_W-1:0] scaled;
+    logic [SCALED_W-1:0] prefill;
+    words = SCALED_W'(mtu_words);
+    unique case ({
+      ingress_speed == SPEED_25G, egress_fast
+    })
+      2'b11:   scaled = words * SCALED_W'(PREFILL_FAST_TO_FAST);
+      2'b10:   scaled = words * SCALED_W'(PREFILL_FAST_TO_SLOW);
+      2'b01:   scaled = words * SCALED_W'(PREFILL_SLOW_TO_FAST);
+      default: scaled = words * SCALED_W'(PREFILL_SLOW_TO_SLOW);
+    endcase
+    prefill = ((scaled + SCALED_W'(15)) >> 4) + SCALED_W'(PREFILL_SLACK_WORDS);
+    if (egress_cpu || (prefill > words)) begin
+      prefill = words;
+    end
+    if (prefill > SCALED_W'(EGRESS_PREFILL_WORDS)) begin
+      prefill = SCALED_W'(EGRESS_PREFILL_WORDS);
+    end
+    return WORD_CNT_W'(prefill);
+  endfunction
+
+  assign info_read = stream_start.valid;
+  assign info_read_frame = stream_start.frame;
+
   // Stream state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_active_q <= '0;
       stream_empty_q <= '0;
       stream_issued_last_q <= '0;
+      stream_cpu_q <= '0;
       for (int stream = 0; stream < STREAMS; stream++) begin
         stream_frame_q[stream] <= '0;
         stream_map_q[stream]   <= '0;
@@ -267,6 +320,10 @@ module tg_ibm_reader
       issue_valid_q <= 1'b0;
       issue_stream_q <= '0;
       issue_beat_q <= '0;
+      load_valid_q <= 1'b0;
+      load_stream_q <= '0;
+      load_fast_q <= 1'b0;
+      load_cpu_q <= 1'b0;
     end else begin
       issue_valid_q <= issue_any;
       if (issue_any) begin
@@ -291,25 +348,33 @@ module tg_ibm_reader
       end
 
       if (stream_start.valid) begin
-        // The stored cut-through permission is replaced by how the read started
-        // verilator lint_off UNUSEDSIGNAL
-        tg_ibm_frame_meta_t meta;
-        // verilator lint_on UNUSEDSIGNAL
-        meta = frame_meta[stream_start.frame];
         stream_active_q[stream_start.stream] <= 1'b1;
         stream_empty_q[stream_start.stream] <= stream_start.empty;
         stream_issued_last_q[stream_start.stream] <= 1'b0;
+        stream_cpu_q[stream_start.stream] <= stream_start.port_map[CPU_PORT];
         stream_frame_q[stream_start.stream] <= stream_start.frame;
         stream_map_q[stream_start.stream] <= stream_start.port_map;
         stream_word_q[stream_start.stream] <= '0;
         stream_page_q[stream_start.stream] <= stream_start.frame;
         stream_meta_q[stream_start.stream].cut <= stream_start.cut;
-        stream_meta_q[stream_start.stream].src_speed <= meta.speed;
-        stream_meta_q[stream_start.stream].sof_cycle <= meta.sof_cycle;
-        stream_meta_q[stream_start.stream].prefill_words <= WORD_CNT_W'(EGRESS_PREFILL_WORDS);
-        stream_meta_q[stream_start.stream].untag_map <= meta.untag_map;
-        stream_meta_q[stream_start.stream].cpu_reason <= meta.cpu_reason;
-        stream_meta_q[stream_start.stream].vid <= meta.vid;
+      end
+
+      // The header beat leaves two cycles after the load at the earliest
+      load_valid_q <= stream_start.valid;
+      if (stream_start.valid) begin
+        load_stream_q <= stream_start.stream;
+        load_fast_q <= (stream_start.port_map & egress_fast_map) != '0;
+        load_cpu_q <= stream_start.port_map[CPU_PORT];
+      end
+      if (load_valid_q) begin
+        stream_meta_q[load_stream_q].src_speed <= info_read_data.speed;
+        stream_meta_q[load_stream_q].sof_cycle <= info_read_data.sof_cycle;
+        stream_meta_q[load_stream_q].prefill_words <= prefill_words(
+            info_read_data.speed, load_fast_q, load_cpu_q, info_read_data.mtu_words
+        );
+        stream_meta_q[load_stream_q].untag_map <= info_read_data.untag_map;
+        stream_meta_q[load_stream_q].cpu_reason <= info_read_data.cpu_reason;
+        stream_meta_q[load_stream_q].vid <= info_read_data.vid;
       end
     end
   end

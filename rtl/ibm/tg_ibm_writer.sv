@@ -62,6 +62,9 @@ module tg_ibm_writer
     output logic [PAGE_W-1:0] page_link[PAGES],
     output tg_ibm_frame_state_t frame_state[PAGES],
     output tg_ibm_frame_meta_t frame_meta[PAGES],
+    output logic info_write,
+    output logic [PAGE_W-1:0] info_write_frame,
+    output tg_ibm_frame_info_t info_write_data,
 
     output tg_ibm_enq_t enq,
     output tg_ibm_frame_evt_t sof_evt,
@@ -89,6 +92,7 @@ module tg_ibm_writer
   logic cur_trunc_q;
   tg_speed_e cur_speed_q;
   logic [CYCLE_W-1:0] cur_sof_cycle_q;
+  logic [WORD_CNT_W-1:0] cur_mtu_words_q;
   logic cur_sof_committed_q;
   logic cur_eop_committed_q;
   logic cur_released_q;
@@ -126,13 +130,13 @@ module tg_ibm_writer
   logic [DATA_W-1:0] wc_data_q;
   tg_speed_e wc_speed_q;
   logic wc_cut_ok_q;
-  logic [CYCLE_W-1:0] wc_sof_cycle_q;
 
   logic in_reset;
   // The CPU instance admits on one free page and never reads the MTU sum
   // verilator lint_off UNUSEDSIGNAL
   logic [LEN_W:0] mtu_sum;
   logic [NEED_W-1:0] mtu_pages;
+  logic [WORD_CNT_W-1:0] mtu_words;
   // verilator lint_on UNUSEDSIGNAL
   logic rx_header;
   logic rx_data;
@@ -148,6 +152,9 @@ module tg_ibm_writer
   // Admission needs ceil((MTU + 16) / 256) pages
   assign mtu_sum   = (LEN_W + 1)'(cfg.mtu) + (LEN_W + 1)'(16 + 255);
   assign mtu_pages = NEED_W'(mtu_sum >> 8);
+
+  // A frame of the MTU takes ceil(MTU / 16) words plus its header
+  assign mtu_words = WORD_CNT_W'(((LEN_W + 1)'(cfg.mtu) + (LEN_W + 1)'(31)) >> 4);
   if (IS_CPU) begin : g_admit_cpu
     assign admit = fl_init_done && !in_reset && (fl_count != '0);
   end else begin : g_admit_port
@@ -313,6 +320,7 @@ module tg_ibm_writer
       cur_trunc_q <= 1'b0;
       cur_speed_q <= SPEED_10G;
       cur_sof_cycle_q <= '0;
+      cur_mtu_words_q <= '0;
       cur_sof_committed_q <= 1'b0;
       cur_eop_committed_q <= 1'b0;
       cur_released_q <= 1'b0;
@@ -355,8 +363,8 @@ module tg_ibm_writer
       end
 
       if (fwd_first) begin
-        cur_first_seen_q <= 1'b1;
-        cur_first_early_q <= !fwd.final_dec;
+        cur_first_seen_q   <= 1'b1;
+        cur_first_early_q  <= !fwd.final_dec;
         cur_fast_pending_q <= fast_ok;
       end
       if (cur_fast_pending_q) begin
@@ -383,12 +391,13 @@ module tg_ibm_writer
         cur_trunc_q <= 1'b0;
         cur_speed_q <= cfg.speed;
         cur_sof_cycle_q <= rx_sof_cycle;
+        cur_mtu_words_q <= mtu_words;
         cur_sof_committed_q <= 1'b0;
         cur_eop_committed_q <= 1'b0;
         cur_released_q <= 1'b0;
         cur_first_seen_q <= 1'b0;
         cur_first_early_q <= 1'b0;
-          cur_fast_pending_q <= 1'b0;
+        cur_fast_pending_q <= 1'b0;
         cur_launched_q <= '0;
         cur_final_known_q <= 1'b0;
         cur_final_q <= '0;
@@ -416,7 +425,6 @@ module tg_ibm_writer
       wc_nbytes_q <= '0;
       wc_speed_q <= SPEED_10G;
       wc_cut_ok_q <= 1'b0;
-      wc_sof_cycle_q <= '0;
     end else begin
       wc_valid_q <= (rx_header && admit) || (rx_data && cur_admitted_q);
       wc_write_q <= (rx_header && admit) || data_write;
@@ -427,14 +435,13 @@ module tg_ibm_writer
       wc_link_from_q <= cur_page_q;
       wc_nbytes_q <= (cur_trunc_q || page_missing) ? NBYTES_W'(LANES) : rx_beat.nbytes;
       if (rx_header) begin
-        wc_frame_q <= fl_head_page;
-        wc_page_q <= fl_head_page;
+        wc_frame_q  <= fl_head_page;
+        wc_page_q   <= fl_head_page;
         wc_offset_q <= '0;
-        wc_words_q <= WORD_CNT_W'(1);
-        wc_pages_q <= PAGE_CNT_W'(1);
-        wc_speed_q <= cfg.speed;
+        wc_words_q  <= WORD_CNT_W'(1);
+        wc_pages_q  <= PAGE_CNT_W'(1);
+        wc_speed_q  <= cfg.speed;
         wc_cut_ok_q <= cfg.cut_through && !IS_CPU;
-        wc_sof_cycle_q <= rx_sof_cycle;
       end else begin
         wc_frame_q  <= cur_frame_q;
         wc_page_q   <= (page_needed && !page_missing) ? fl_head_page : cur_page_q;
@@ -497,15 +504,22 @@ module tg_ibm_writer
 
   always_ff @(posedge clk) begin
     if (wc_valid_q && wc_sof_q) begin
-      frame_meta[wc_frame_q].speed <= wc_speed_q;
+      frame_meta[wc_frame_q].speed  <= wc_speed_q;
       frame_meta[wc_frame_q].cut_ok <= wc_cut_ok_q;
-      frame_meta[wc_frame_q].sof_cycle <= wc_sof_cycle_q;
     end
-    if (enq_fire && cur_admitted_q) begin
-      frame_meta[cur_frame_q].untag_map <= final_fwd.untag_map;
-      frame_meta[cur_frame_q].cpu_reason <= final_fwd.cpu_reason;
-      frame_meta[cur_frame_q].vid <= final_fwd.vid;
-    end
+  end
+
+  // Read facts go into the RAM once, when the frame is queued
+  assign info_write = enq_fire && cur_admitted_q;
+  assign info_write_frame = cur_frame_q;
+  always_comb begin
+    info_write_data = '0;
+    info_write_data.speed = cur_speed_q;
+    info_write_data.mtu_words = cur_mtu_words_q;
+    info_write_data.sof_cycle = cur_sof_cycle_q;
+    info_write_data.untag_map = final_fwd.untag_map;
+    info_write_data.cpu_reason = final_fwd.cpu_reason;
+    info_write_data.vid = final_fwd.vid;
   end
 
 endmodule

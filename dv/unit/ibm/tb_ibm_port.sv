@@ -160,6 +160,34 @@ module tb_ibm_port #(
     return !CPU_INSTANCE && frame.cut_through && (port != CPU_PORT) && !(egress_fast_map[port] && !frame.speed25);
   endfunction
 
+  // Prefill of a copy read from the buffer, from the rule in the design notes:
+  // a frame of the ingress MTU in words times a fraction set by the two
+  // speeds, plus eight words, never above the frame or the egress limit
+  function automatic int model_prefill(input tb_ibm_frame frame, input int port,
+                                       input logic [NUM_XPORTS-1:0] map);
+    bit  egress_fast;
+    int  words;
+    real fraction;
+    int  prefill;
+    words = (frame.mtu + 15) / 16 + 1;
+    // The arbiter never mixes speeds in one stream, but this testbench does,
+    // and the stream then counts as fast
+    egress_fast = (map & egress_fast_map) != '0;
+    if (frame.speed25) begin
+      fraction = egress_fast ? 0.75 : 0.625;
+    end else begin
+      fraction = egress_fast ? 0.4375 : 0.0625;
+    end
+    prefill = int'($ceil(words * fraction)) + 8;
+    if (prefill > words || port == CPU_PORT) begin
+      prefill = words;
+    end
+    if (prefill > EGRESS_PREFILL_WORDS) begin
+      prefill = EGRESS_PREFILL_WORDS;
+    end
+    return prefill;
+  endfunction
+
   // A delivered copy: contents, flags, meta, timing and order
   function automatic void check_copy(input tb_ibm_frame frame, input int port, input int stream);
     bit bypass;
@@ -266,6 +294,16 @@ module tb_ibm_port #(
             stream_meta[stream].untag_map == frame.final_fwd.untag_map &&
             stream_meta[stream].cpu_reason == frame.final_fwd.cpu_reason,
           $sformatf("frame %0d read meta", frame.id));
+      check(int'(stream_meta[stream].prefill_words) == model_prefill(frame, port, stream_map[stream]
+            ), $sformatf(
+            "frame %0d copy to %0d prefill %0d, expected %0d",
+            frame.id,
+            port,
+            stream_meta[stream].prefill_words,
+            model_prefill(
+                frame, port, stream_map[stream]
+            )
+            ));
       if (!cut_allowed(frame, port)) begin
         check(!stream_meta[stream].cut && stream_cycles[stream][0] > frame.eop_cycle, $sformatf(
               "frame %0d to %0d left before it was stored", frame.id, port));
@@ -838,13 +876,14 @@ module tb_ibm_port #(
 
   // Phases
   task automatic phase_random(input string name, input bit speed25, input bit cut_through,
-                              input int count, input bit with_disturb, input int grant_percent);
-    setup_phase(name, speed25, cut_through, 1518);
+                              input int count, input bit with_disturb, input int grant_percent,
+                              input int mtu = 1518);
+    setup_phase(name, speed25, cut_through, mtu);
     begin_counts();
     percent_grant = grant_percent;
     percent_room = grant_percent > 30 ? 80 : 50;
     disturb = with_disturb;
-    queue_random(count, 6, 5, 30, 25, 1518);
+    queue_random(count, 6, 5, 30, 25, mtu);
     end_phase();
     disturb = 1'b0;
   endtask
@@ -1027,6 +1066,9 @@ module tb_ibm_port #(
       phase_random("random_25g", 1'b1, 1'b1, 500, 1'b0, 60);
       phase_random("random_10g", 1'b0, 1'b1, 400, 1'b0, 60);
       phase_random("store_forward_10g", 1'b0, 1'b0, 200, 1'b0, 60);
+      phase_random("mtu_4000_25g", 1'b1, 1'b1, 120, 1'b0, 60, 4000);
+      phase_random("mtu_9216_10g", 1'b0, 1'b1, 60, 1'b0, 60, MTU_MAX);
+      phase_random("mtu_300_25g", 1'b1, 1'b1, 200, 1'b0, 60, 300);
       phase_random("congested_25g", 1'b1, 1'b1, 400, 1'b0, 4);
       phase_jumbo_admission(PAGES - NEED_JUMBO);
       phase_jumbo_admission(PAGES - NEED_JUMBO + 1);
