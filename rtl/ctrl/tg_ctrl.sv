@@ -45,7 +45,10 @@ module tg_ctrl
     input tg_rx_evt_t rx_stat_evt[NUM_PORTS],
     input tg_ibm_evt_t ibm_stat_evt[NUM_XPORTS],
     input tg_tx_evt_t tx_stat_evt[NUM_XPORTS],
-    input tg_global_evt_t global_stat_evt
+    input tg_global_evt_t global_stat_evt,
+
+    // Ports with copies left from before their last stop
+    input logic [NUM_XPORTS-1:0] port_busy_map
 );
 
   localparam int unsigned EVENT_ACC_W = 12;
@@ -159,7 +162,8 @@ module tg_ctrl
       .reg_read_mapped(shadow_read_mapped),
       .commit(commit),
       .port_cfg(port_cfg),
-      .port_ctl(port_ctl)
+      .port_ctl(port_ctl),
+      .port_busy_map(port_busy_map)
   );
 
   tg_stats #(

@@ -1,9 +1,9 @@
 // Per-port registers with immediate controls, shadowed settings and status.
 // Software writes the shadow set, and a commit copies every port's shadow set
 // into the committed set at once, which the units take at their frame
-// boundaries. Enable and soft reset bypass the shadow. PORT_STATUS busy covers
-// the time in which copies queued before a disable or soft reset can still be
-// waiting for a queue head, timed from the start of the disable.
+// boundaries. Enable and soft reset bypass the shadow. PORT_STATUS busy is set
+// while a port is stopped and while any buffer still holds a copy queued for it,
+// or received by it, before the stop ended.
 module tg_shadow
   import tg_pkg::*;
 (
@@ -22,16 +22,10 @@ module tg_shadow
     input logic commit,
 
     output tg_port_cfg_t port_cfg[NUM_XPORTS],
-    output tg_port_ctl_t port_ctl[NUM_XPORTS]
-);
+    output tg_port_ctl_t port_ctl[NUM_XPORTS],
 
-  // Drain time. The worst case is every buffer full of copies that all wait
-  // behind one 10G egress, and 33 x 16 KiB at 10 Gb/s is 432.5 us (139,370
-  // cycles). Busy is held for 64 to 65 ticks of 4,096 cycles (at least 262,144
-  // cycles, 813 us) after the disable or soft reset starts.
-  localparam int unsigned DRAIN_TICK_W = 12;
-  localparam int unsigned DRAIN_TICKS = 65;
-  localparam int unsigned DRAIN_COUNT_W = 7;
+    input logic [NUM_XPORTS-1:0] port_busy_map
+);
 
   localparam int unsigned PORT_FIELD_W = 6;
   localparam logic [5:0] OFFSET_LAST = 6'h18;
@@ -96,9 +90,6 @@ module tg_shadow
   tg_port_regs_t shadow_q[NUM_XPORTS];
   tg_port_regs_t active_q[NUM_XPORTS];
   tg_port_ctl_t ctl_q[NUM_XPORTS];
-  logic [DRAIN_COUNT_W-1:0] drain_count_q[NUM_XPORTS];
-  logic [DRAIN_TICK_W-1:0] drain_tick_q;
-  logic drain_tick;
 
   assign write_port = reg_write_addr[11:6];
   assign write_offset = reg_write_addr[5:0];
@@ -107,20 +98,8 @@ module tg_shadow
   assign reg_write_mapped = port_block_maps(reg_write_addr);
   assign reg_read_mapped = port_block_maps(reg_read_addr);
 
-  // Drain tick
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_tick_q <= '0;
-    end else begin
-      drain_tick_q <= drain_tick_q + 1'b1;
-    end
-  end
-
-  assign drain_tick = (drain_tick_q == '1);
-
   for (genvar port = 0; port < NUM_XPORTS; port++) begin : g_port
     logic write_here;
-    logic active;
     logic ctl_write;
     tg_port_ctl_t ctl_next;
     // Only each register's own fields are kept from the merged words
@@ -135,7 +114,6 @@ module tg_shadow
     ) && (32'(write_port) == port);
     assign ctl_write = write_here && (write_offset == REG_PORT_CTRL[5:0]) && reg_write_strb[0];
     assign ctl_next = '{enable: reg_write_data[0], soft_reset: reg_write_data[1]};
-    assign active = ctl_q[port].enable && !ctl_q[port].soft_reset;
 
     assign cfg_merged = merge_strobe(
         {
@@ -160,17 +138,6 @@ module tg_shadow
         ctl_q[port] <= '{enable: 1'b1, soft_reset: 1'b0};
       end else if (ctl_write) begin
         ctl_q[port] <= ctl_next;
-      end
-    end
-
-    // Drain timer
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        drain_count_q[port] <= '0;
-      end else if (ctl_write && active && !(ctl_next.enable && !ctl_next.soft_reset)) begin
-        drain_count_q[port] <= DRAIN_COUNT_W'(DRAIN_TICKS);
-      end else if (drain_tick && drain_count_q[port] != '0) begin
-        drain_count_q[port] <= drain_count_q[port] - 1'b1;
       end
     end
 
@@ -239,7 +206,7 @@ module tg_shadow
       if (32'(read_port) == port) begin
         shadow = shadow_q[port];
         ctl = ctl_q[port];
-        busy = (drain_count_q[port] != '0) && ctl_q[port].enable && !ctl_q[port].soft_reset;
+        busy = port_busy_map[port] || !ctl_q[port].enable || ctl_q[port].soft_reset;
       end
     end
     reg_read_data = '0;

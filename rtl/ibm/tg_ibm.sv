@@ -37,7 +37,9 @@ module tg_ibm
 
     output logic [PAGE_CNT_W-1:0] free_pages,
     output logic init_done,
-    output tg_ibm_evt_t ibm_stat_evt
+    output tg_ibm_evt_t ibm_stat_evt,
+    // Ports that still have copies here from before their last stop
+    output logic [NUM_XPORTS-1:0] ibm_busy_map
 );
 
   // Frame table
@@ -87,6 +89,8 @@ module tg_ibm
   logic [NUM_XPORTS-1:0] mcq_uc_map;
   logic [NUM_XPORTS-1:0] mcq_mc_map;
   logic cpu_over;
+  logic [NUM_XPORTS-1:0] stale_map;
+  logic own_stale;
   logic stream_free;
 
   // Bypass
@@ -269,6 +273,8 @@ module tg_ibm
       .mcq_uc_map(mcq_uc_map),
       .mcq_mc_map(mcq_mc_map),
       .cpu_over(cpu_over),
+      .stale_map(stale_map),
+      .own_stale(own_stale),
       .fl_push(fl_push_b),
       .fl_push_page(fl_push_b_page),
       .drop_disabled(drop_disabled)
@@ -314,6 +320,15 @@ module tg_ibm
       .rd_frame(rd_frame),
       .rd_word(rd_word)
   );
+
+  // The registered map feeds a wide OR across every buffer manager
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ibm_busy_map <= '0;
+    end else begin
+      ibm_busy_map <= stale_map | (own_stale ? NUM_XPORTS'(1) << PORT : '0);
+    end
+  end
 
   assign free_pages = fl_count;
   assign init_done  = fl_init_done;

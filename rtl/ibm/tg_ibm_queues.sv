@@ -43,6 +43,10 @@ module tg_ibm_queues
     output logic [NUM_XPORTS-1:0] mcq_mc_map,
     output logic cpu_over,
 
+    // Ports with copies queued here before their last stop ended
+    output logic [NUM_XPORTS-1:0] stale_map,
+    output logic own_stale,
+
     // Pages of released frames
     output logic fl_push,
     output logic [PAGE_W-1:0] fl_push_page,
@@ -61,6 +65,11 @@ module tg_ibm_queues
   logic [PAGES-1:0] in_cpu_queue_q;
   logic [PAGE_CNT_W-1:0] mcq_uc_count_q[NUM_XPORTS];
   logic [PAGE_CNT_W-1:0] mcq_mc_count_q[NUM_XPORTS];
+  logic [PAGE_CNT_W-1:0] voq_count_q[NUM_XPORTS];
+  logic [PAGE_CNT_W-1:0] stale_voq_count_q[NUM_XPORTS];
+  logic [PAGE_CNT_W-1:0] stale_mc_count_q[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] stale_voq_map;
+  logic [NUM_XPORTS-1:0] stale_mc_map;
   logic [PAGE_CNT_W-1:0] cpu_pages_q;
   logic [REF_W-1:0] refs_q[PAGES];
   logic [PAGES-1:0] pending_free_q;
@@ -124,7 +133,7 @@ module tg_ibm_queues
   assign mc_head_residual = mc_residual_q[mc_head];
   // A unicast-class copy in the multicast queue waits for the VOQ to its egress
   assign mc_head_ready = mc_head_residual & head_eligible[MC_QUEUE] & egress_enable_map &
-      (mc_class_q[mc_head] ? '1 : ~voq_valid_map);
+      ~stale_mc_map & (mc_class_q[mc_head] ? '1 : ~voq_valid_map);
 
   // Requests
   tg_arb_req_t req_next;
@@ -132,7 +141,7 @@ module tg_ibm_queues
     req_next = '0;
     for (int port = 0; port < NUM_XPORTS; port++) begin
       req_next.uc_req[port] = queue_valid_q[port] && head_eligible[port][port] &&
-          egress_enable_map[port] && !head_flush[port];
+          egress_enable_map[port] && !stale_voq_map[port] && !head_flush[port];
     end
     req_next.mc_req = (queue_valid_q[MC_QUEUE] && !head_flush[MC_QUEUE]) ? mc_head_ready : '0;
     req_next.mc_head_class = mc_class_q[mc_head];
@@ -207,12 +216,12 @@ module tg_ibm_queues
   always_comb begin
     for (int port = 0; port < NUM_XPORTS; port++) begin
       drop_candidate[port] = queue_valid_q[port] &&
-          (head_flush[port] || !egress_enable_map[port] || head_bad[port]) &&
+          (head_flush[port] || !egress_enable_map[port] || stale_voq_map[port] || head_bad[port]) &&
           !(grant_normal && !arb_ibm_grant.mc && (grant_queue == QUEUE_W'(port)));
     end
     drop_candidate[MC_QUEUE] = queue_valid_q[MC_QUEUE] &&
         (head_flush[MC_QUEUE] || head_bad[MC_QUEUE] ||
-         ((mc_head_residual & ~egress_enable_map) != '0)) &&
+         ((mc_head_residual & (~egress_enable_map | stale_mc_map)) != '0)) &&
         !(grant_normal && arb_ibm_grant.mc);
   end
 
@@ -229,7 +238,7 @@ module tg_ibm_queues
 
   // A bad multicast head goes whole, otherwise one copy at a time
   assign drop_pick_source = head_flush[MC_QUEUE] ? mc_head_residual :
-      (mc_head_residual & ~egress_enable_map);
+      (mc_head_residual & (~egress_enable_map | stale_mc_map));
   always_comb begin
     drop_bits = '0;
     if (head_bad[MC_QUEUE]) begin
@@ -372,6 +381,57 @@ module tg_ibm_queues
     end
   end
   assign voq_busy_map = voq_valid_map;
+
+  // Copies queued for a port before it restarts are dropped at the head, also
+  // after the restart. While the port is stopped every copy for it counts as
+  // stale, and once it runs the stale counts fall as those copies leave. Both
+  // queues are FIFOs, so the stale copies are always the oldest ones.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        voq_count_q[port] <= '0;
+        stale_voq_count_q[port] <= '0;
+        stale_mc_count_q[port] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        logic [PAGE_CNT_W-1:0] voq_count_next;
+        logic [PAGE_CNT_W-1:0] mc_count_next;
+        logic mc_add;
+        logic mc_sub;
+        voq_count_next = voq_count_q[port] + PAGE_CNT_W'(queue_push[port]) -
+            PAGE_CNT_W'(queue_pop[port]);
+        mc_add = enq.valid && enq.mc && enq.mc_map[port];
+        mc_sub = mc_leave_map[port];
+        mc_count_next = mcq_uc_count_q[port] + mcq_mc_count_q[port] + PAGE_CNT_W'(mc_add) -
+            PAGE_CNT_W'(mc_sub);
+        voq_count_q[port] <= voq_count_next;
+        if (!egress_enable_map[port]) begin
+          stale_voq_count_q[port] <= voq_count_next;
+          stale_mc_count_q[port]  <= mc_count_next;
+        end else begin
+          if (queue_pop[port] && stale_voq_map[port]) begin
+            stale_voq_count_q[port] <= stale_voq_count_q[port] - PAGE_CNT_W'(1);
+          end
+          if (mc_sub && stale_mc_map[port]) begin
+            stale_mc_count_q[port] <= stale_mc_count_q[port] - PAGE_CNT_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_XPORTS; port++) begin
+      stale_voq_map[port] = stale_voq_count_q[port] != '0;
+      stale_mc_map[port]  = stale_mc_count_q[port] != '0;
+    end
+  end
+
+  // Marked frames sit at the front of every queue, so looking at the heads
+  // is enough to see whether any frame from before the stop is left
+  assign stale_map = stale_voq_map | stale_mc_map;
+  assign own_stale = head_flush != '0;
 
   // Pages held by the CPU VOQ. A frame still being written adds its pages
   // as they are taken

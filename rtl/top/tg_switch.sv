@@ -101,6 +101,8 @@ module tg_switch
   logic [PAGE_CNT_W-1:0] ibm_free_pages[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] ibm_init_done;
   tg_ibm_evt_t ibm_stat_evt[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] ibm_busy_map[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] port_busy_map;
   logic init_done;
 
   // Crossbar and egress
@@ -157,7 +159,8 @@ module tg_switch
       .rx_stat_evt(rx_stat_evt),
       .ibm_stat_evt(ibm_stat_evt),
       .tx_stat_evt(tx_stat_evt),
-      .global_stat_evt(global_stat_evt)
+      .global_stat_evt(global_stat_evt),
+      .port_busy_map(port_busy_map)
   );
 
   // Speed and enable maps are registered once here, because every buffer
@@ -277,8 +280,27 @@ module tg_switch
         .egress_room_map(egress_room_map),
         .free_pages(ibm_free_pages[port]),
         .init_done(ibm_init_done[port]),
-        .ibm_stat_evt(ibm_stat_evt[port])
+        .ibm_stat_evt(ibm_stat_evt[port]),
+        .ibm_busy_map(ibm_busy_map[port])
     );
+  end
+
+  // A port is busy while any buffer holds copies for it from before its stop
+  logic [NUM_XPORTS-1:0] port_busy_map_d;
+
+  always_comb begin
+    port_busy_map_d = '0;
+    for (int port = 0; port < NUM_XPORTS; port++) begin
+      port_busy_map_d = port_busy_map_d | ibm_busy_map[port];
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      port_busy_map <= '0;
+    end else begin
+      port_busy_map <= port_busy_map_d;
+    end
   end
 
   // Arbiter and crossbar

@@ -9,8 +9,6 @@ module tb_ctrl;
   localparam int unsigned TRAFFIC_CYCLES = 30_000;
   // 4 GiB of bytes at 16,383 bytes a cycle
   localparam int unsigned WIDE_CYCLES = 262_300;
-  localparam int unsigned DRAIN_MIN_CYCLES = 64 * 4096;
-  localparam int unsigned DRAIN_MAX_CYCLES = 65 * 4096;
 
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
@@ -44,6 +42,7 @@ module tb_ctrl;
   tg_tbl_cmd_t ctrl_lookup_cmd;
   tg_tbl_rsp_t lookup_ctrl_rsp;
   logic lookup_ctrl_busy;
+  logic [NUM_XPORTS-1:0] port_busy_map;
   logic init_done;
   tg_rx_evt_t rx_stat_evt[NUM_PORTS];
   tg_ibm_evt_t ibm_stat_evt[NUM_XPORTS];
@@ -82,7 +81,8 @@ module tb_ctrl;
       .rx_stat_evt(rx_stat_evt),
       .ibm_stat_evt(ibm_stat_evt),
       .tx_stat_evt(tx_stat_evt),
-      .global_stat_evt(global_stat_evt)
+      .global_stat_evt(global_stat_evt),
+      .port_busy_map(port_busy_map)
   );
 
   // Clock and watchdog
@@ -744,39 +744,51 @@ module tb_ctrl;
   endtask
 
   task automatic test_soft_reset();
-    longint unsigned start_cycle;
     bit busy;
     int port;
-    port = rnd_range(0, NUM_XPORTS - 1);
+    int other;
+    port  = rnd_range(0, NUM_XPORTS - 1);
+    other = (port + 1) % NUM_XPORTS;
     // Soft reset acts at once and does not wait for a commit
     write_ok(port_reg(port, REG_PORT_CTRL), 32'h3);
-    start_cycle = cycle_count;
     read_expect(port_reg(port, REG_PORT_CTRL), 32'h3, "PORT_CTRL read back");
     check(port_ctl[port].soft_reset && port_ctl[port].enable, "soft reset did not act at once");
-    for (int other = 0; other < NUM_XPORTS; other++) begin
-      if (other != port) check(!port_ctl[other].soft_reset, "soft reset reached another port");
+    for (int index = 0; index < NUM_XPORTS; index++) begin
+      if (index != port) check(!port_ctl[index].soft_reset, "soft reset reached another port");
     end
     read_busy(port, busy);
-    check(!busy, "busy while still in soft reset");
+    check(busy, "busy clear while in soft reset");
+    read_busy(other, busy);
+    check(!busy, "busy set on a port that runs and has nothing left");
+
+    // Busy follows the buffers' count of copies left from before the stop
+    port_busy_map[port] = 1'b1;
     repeat (100) next_cycle();
     write_ok(port_reg(port, REG_PORT_CTRL), 32'h1);
     check(!port_ctl[port].soft_reset, "soft reset release did not act at once");
     read_busy(port, busy);
-    check(busy, "busy not set after soft reset ended");
-    while (cycle_count < start_cycle + DRAIN_MIN_CYCLES - 200) next_cycle();
+    check(busy, "busy clear after the release with copies left");
+    repeat (500) next_cycle();
     read_busy(port, busy);
-    check(busy, "busy cleared before the drain time");
-    while (cycle_count < start_cycle + DRAIN_MAX_CYCLES + 50) next_cycle();
+    check(busy, "busy clear while copies are left");
+    port_busy_map[port] = 1'b0;
+    next_cycle();
     read_busy(port, busy);
-    check(!busy, "busy still set after the drain time");
-    // A disable longer than the drain time leaves nothing queued
+    check(!busy, "busy set with no copies left");
+    port_busy_map[other] = 1'b1;
+    read_busy(other, busy);
+    check(busy, "busy clear on a port with copies left");
+    port_busy_map[other] = 1'b0;
+
+    // A disable sets busy at once, and a restart with nothing left clears it
     write_ok(port_reg(port, REG_PORT_CTRL), 32'h0);
     check(!port_ctl[port].enable, "disable did not act at once");
-    start_cycle = cycle_count;
-    while (cycle_count < start_cycle + DRAIN_MAX_CYCLES + 50) next_cycle();
+    read_busy(port, busy);
+    check(busy, "busy clear while disabled");
+    repeat (50) next_cycle();
     write_ok(port_reg(port, REG_PORT_CTRL), 32'h1);
     read_busy(port, busy);
-    check(!busy, "busy set after a disable longer than the drain time");
+    check(!busy, "busy set after a restart with nothing left");
   endtask
 
   task automatic test_table_commands();
@@ -1144,8 +1156,15 @@ module tb_ctrl;
     end
 
     foreach (regs[index]) begin
-      read_expect(regs[index].addr, value_after_write(regs[index], value[index]), {
-                  "after writing every register, ", regs[index].name});
+      logic [31:0] expected;
+      expected = value_after_write(regs[index], value[index]);
+      // PORT_STATUS busy reads 1 while PORT_CTRL holds its port stopped
+      if (regs[index].name.substr(0, 10) == "PORT_STATUS") begin
+        automatic int control = reg_index(regs[index].addr - REG_PORT_STATUS + REG_PORT_CTRL);
+        automatic logic [31:0] control_value = value_after_write(regs[control], value[control]);
+        expected = {31'd0, !control_value[0] || control_value[1]};
+      end
+      read_expect(regs[index].addr, expected, {"after writing every register, ", regs[index].name});
     end
 
     // The write side of the step registers shows only in a step
@@ -1186,6 +1205,7 @@ module tb_ctrl;
     tb_stat = '0;
     lookup_ctrl_rsp = '0;
     lookup_ctrl_busy = 1'b0;
+    port_busy_map = '0;
     init_done = 1'b1;
     clear_events();
     idle_bus();

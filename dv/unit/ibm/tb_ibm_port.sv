@@ -34,6 +34,7 @@ module tb_ibm_port #(
   logic [PAGE_CNT_W-1:0] free_pages;
   logic init_done;
   tg_ibm_evt_t ibm_stat_evt;
+  logic [NUM_XPORTS-1:0] ibm_busy_map;
 
   tg_ibm #(
       .PORT(DUT_PORT)
@@ -57,7 +58,8 @@ module tb_ibm_port #(
       .egress_room_map(egress_room_map),
       .free_pages(free_pages),
       .init_done(init_done),
-      .ibm_stat_evt(ibm_stat_evt)
+      .ibm_stat_evt(ibm_stat_evt),
+      .ibm_busy_map(ibm_busy_map)
   );
 
   initial begin
@@ -128,6 +130,7 @@ module tb_ibm_port #(
   int stream_grant_cycle[STREAMS];
   int disable_until[NUM_XPORTS];
   int disable_last_end[NUM_XPORTS];
+  int disable_ends[NUM_XPORTS][$];
 
   // Arbiter view
   logic [STREAMS-1:0] stream_busy;
@@ -265,6 +268,20 @@ module tb_ibm_port #(
               stream_grant_cycle[stream],
               frame.eop_cycle
               ));
+      end
+      // A copy queued before its egress restarted is dropped, also after the
+      // restart. Decisions within two cycles of the restart may go either way.
+      foreach (disable_ends[port][index]) begin
+        check(
+            !(stream_grant_cycle[stream] >= disable_ends[port][index] &&
+                frame.final_cycle + 2 < disable_ends[port][index]),
+            $sformatf(
+            "frame %0d decided at %0d sent to %0d after its restart at %0d",
+            frame.id,
+            frame.final_cycle,
+            port,
+            disable_ends[port][index]
+            ));
       end
       if (frame.flush_cycle >= 0) begin
         check(stream_grant_cycle[stream] < frame.flush_cycle, $sformatf(
@@ -828,6 +845,7 @@ module tb_ibm_port #(
           "decision_stomp %0d, expected %0d", count_decision_stomp - base_stomp, expect_stomp));
     check(free_pages == PAGE_CNT_W'(PAGES), $sformatf(
           "free pages %0d after the phase, expected %0d", free_pages, PAGES));
+    check(ibm_busy_map == '0, $sformatf("busy map %h with every queue empty", ibm_busy_map));
     begin
       int copies;
       int bypass_copies;
@@ -869,6 +887,7 @@ module tb_ibm_port #(
         if (disable_until[port] <= cycle) begin
           disable_until[port] = cycle + rnd_range(30, 300);
           disable_last_end[port] = disable_until[port];
+          disable_ends[port].push_back(disable_until[port]);
         end
       end
     end
