@@ -175,6 +175,68 @@ write on a bank waits one cycle. Pages are 256 bytes (16 words). The free list
 is a FIFO of page numbers, with a page link table and a frame descriptor
 indexed by the frame's first page.
 
+Frame tables
+~~~~~~~~~~~~
+
+A frame is named by its first page, so every per-frame table has one entry per
+page. Most of them are read in the same cycle at every queue head (34 heads),
+by the read streams and by the page walks, so they stay in flip-flops. The
+facts that only a starting read stream needs sit in a two-port RAM behind the
+RAM wrapper, written once when the frame is queued and read in the cycle the
+stream starts. The sizes below are per buffer manager in the 32-port build
+(64 pages).
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - bits per frame
+     - bits
+     - kept in
+     - read by
+   * - page links
+     - 6
+     - 384
+     - flip-flops
+     - read streams, both page walks
+   * - write state (end, bad, bytes, words, pages, last page, walk start)
+     - 37
+     - 2,368
+     - flip-flops
+     - every queue head, read streams, page walk
+   * - speed and cut-through flag
+     - 2
+     - 128
+     - flip-flops
+     - every queue head
+   * - queue links (two lists)
+     - 12
+     - 768
+     - flip-flops
+     - every queue head
+   * - multicast residual map and class
+     - 34
+     - 2,176
+     - flip-flops
+     - multicast head, enqueue
+   * - references, CPU-queue and flush marks, free pending
+     - 6
+     - 384
+     - flip-flops
+     - every frame at once
+   * - read facts (SOF cycle, untag map, CPU reason, VID, speed, MTU words)
+     - 68
+     - 4,352
+     - RAM
+     - a starting read stream
+   * - free list
+     - 6
+     - 384
+     - flip-flops
+     - its head
+
+No array of the buffer manager above 4,096 bits is kept in flip-flops.
+
 Page accounting
 ~~~~~~~~~~~~~~~
 
@@ -255,8 +317,75 @@ and then data, never ahead of the writer, and is paced by credits from its
 egress FIFOs. A read stream is admitted only while the line rates of the
 ingress's active read streams add up to at most 37.5 Gb/s, which leaves room
 for header beats and bank conflicts. The fast path is never refused for this
-budget, and a stream to the CPU reserves nothing and takes the cycles left
-over.
+budget, and a stream to the CPU reserves nothing, so the reader sends it only
+in cycles in which no other stream has a beat ready.
+
+Prefill
+~~~~~~~
+
+A copy read from the buffer has to build up a margin in its egress FIFO before
+the framer starts it, because the read stream can be slower than the egress
+line. The reader puts the margin, ``prefill_words``, on the header beat, and
+the egress launches the copy once its FIFO holds that many words or the end
+beat. The margin covers a frame of the ingress MTU, whose length we do not know
+while it is still arriving, at the read rate that is left to the stream in the
+worst case.
+
+That rate follows from the crossbar input, which takes one beat a cycle. The
+bypass goes first and takes at most 68% of the cycles at a 25G ingress (65-byte
+frames, six beats in 8.8 cycles) and 27% at 10G. The read budget lets an
+ingress run at most one other non-CPU stream beside a stream to a 25G egress,
+and at most two beside a stream to a 10G egress, and they share what is left
+round-robin. So a 25G stream from a 25G ingress is guaranteed 0.158 words a
+cycle against 0.606 drained by its egress. A frame of W words launched with P
+words in the FIFO cannot underrun if P is at least W (1 - r / d), where r is
+the read rate and d the drain rate. We round that fraction up to sixteenths
+and add eight words for the round-robin phase, the prefetch and bank
+conflicts::
+
+  W = (MTU + 31) >> 4
+  P = min(W, ((W * k + 15) >> 4) + 8)
+
+.. list-table::
+   :header-rows: 1
+
+   * - ingress to egress
+     - 1 - r / d
+     - k
+     - P at MTU 1,518
+     - P at MTU 9,216
+   * - 25G to 25G
+     - 0.740
+     - 12
+     - 80
+     - 441
+   * - 25G to 10G
+     - 0.566
+     - 10
+     - 68
+     - 369
+   * - 10G to 25G
+     - 0.401
+     - 7
+     - 50
+     - 261
+   * - 10G to 10G
+     - 0.002
+     - 1
+     - 14
+     - 45
+
+The product W k is a shift and an add, so no divide is needed, and the reader
+computes P in the cycle after the stream starts, from the frame facts in the
+RAM. A copy to the CPU gets P = W. P is never above ``EGRESS_PREFILL_WORDS``,
+what the egress FIFO can take. The worst case, 441 words, needs an egress FIFO
+of 455 words (P, the 8-word room margin and six cycles in flight), so 512. With
+the FIFO at 256 words and the limit at 224, a copy from a port whose MTU is
+above about 4,570 bytes (25G to 25G), 5,500 (25G to 10G) or 7,870 (10G to 25G)
+is not covered in that worst case.
+
+The rule rests on the read budget. If the budget lets more streams share an
+ingress, k has to be worked out again.
 
 Arbiter and crossbar
 --------------------
@@ -310,8 +439,9 @@ preamble in the upper half of the word buys the eight bytes of time that the
 first data word may still need. While a frame is open and its next word has
 not arrived, the framer's output register holds /E/ /T/, so a late word ends
 the frame as bad rather than putting idles inside it. Every frame read from the
-buffer, cut-through or stored, launches once 224 words or its end are in the
-FIFO, so a read that the bypass slows down cannot underrun the framer.
+buffer, cut-through or stored, launches once its prefill (see `Prefill`_) or its
+end is in the FIFO, so a read that the bypass slows down cannot underrun the
+framer.
 
 Example: a 64-byte frame through the bypass
 -------------------------------------------
@@ -442,9 +572,17 @@ read never misses an event. Until the first scan pass has reached a word, the
 RAM holds no count and the accumulator alone is the value, which is how the
 counters read zero after reset without clearing the RAM.
 
-``PORT_STATUS.busy`` is timed rather than tracked. After a stop it is held for
-65 ticks of 4,096 cycles, which covers the worst case of every buffer full of
-copies waiting behind one 10G egress (33 x 16 KiB at 10 Gb/s, about 432 us).
+``PORT_STATUS.busy`` is counted, not timed. Every buffer manager keeps, per
+egress, the number of copies in the VOQ and in the multicast queue that were
+queued before that egress last restarted. While the egress is stopped the
+counts simply follow the queues, and once it runs they fall as those copies
+reach the head and are dropped. The queues are FIFOs, so the counted copies are
+always the oldest ones for that egress. The frames that the port itself
+received before the stop carry a flush mark and sit at the front of its own
+queues, so a look at its heads tells whether any is left. Each buffer manager
+registers its map of ports with such copies, the top ORs the 33 maps into a
+register, and the register file reads busy from it, or 1 while the port is
+stopped.
 
 Reset
 -----

@@ -332,8 +332,46 @@ A copy granted on the fast path, which goes through the bypass, leaves with /S/
 in the first strobe cycle of the egress at or after cycle ``L``, where ``L`` is
 12 for a 10G ingress and 14 for a 25G ingress. A copy read from the buffer,
 whether cut through while the frame is still arriving or stored whole, leaves
-once at least 224 words (header included) or its end are in the egress FIFO,
-so its departure cycle is not fixed.
+with /S/ in the first strobe cycle of the egress after its egress FIFO holds
+``P`` words of the copy (header beat included) or its end. ``P`` is set per copy
+from the MTU of the ingress port as taken at the frame's SOF and from the two
+port speeds, with no regard to the frame's own length::
+
+  W = (MTU + 31) >> 4
+  P = min(W, ((W * k + 15) >> 4) + 8, 224)
+
+.. list-table::
+   :header-rows: 1
+
+   * - ingress to egress
+     - ``k``
+     - ``P`` at MTU 1,518
+     - ``P`` at MTU 9,216
+   * - 25G to 25G
+     - 12
+     - 80
+     - 224
+   * - 25G to 10G
+     - 10
+     - 68
+     - 224
+   * - 10G to 25G
+     - 7
+     - 50
+     - 224
+   * - 10G to 10G
+     - 1
+     - 14
+     - 45
+   * - any to the CPU port
+     - 16
+     - 96
+     - 224
+
+A copy of a frame shorter than ``P`` words therefore leaves once it is whole in
+the FIFO. How soon the ``P`` words arrive depends on the other traffic of the
+ingress, so the departure cycle of a buffered copy is not fixed. A buffered
+copy must never underrun its egress.
 
 .. list-table::
    :header-rows: 1
@@ -486,7 +524,7 @@ stops, which is counted as a code error.
        stored copies, ingress
    * - egress stopped
      - discarded at the egress
-     - dropped at the queue head while the egress is stopped
+     - dropped at the queue head if queued before the egress restarts
      - ``CNT_DROP_DISABLED``, ingress
    * - SA lookup not served, learn or event queue full
      - frame unaffected
@@ -987,8 +1025,8 @@ The shadowed registers are read back as written, not as committed.
    * - 0x18
      - ``PORT_STATUS``
      - RO
-     - ``[0]`` busy: the port runs again, but frames it received before it was
-       last stopped may still be waiting in its buffer to be dropped
+     - ``[0]`` busy: the port is stopped, or a buffer still holds a copy queued
+       for it, or received by it, before its last stop ended
 
 A 1518-byte MTU admits an untagged frame of standard size. A tagged frame of
 1522 bytes needs an MTU of 1522.
@@ -1247,17 +1285,23 @@ disabled or in soft reset. A stopped port behaves as follows.
   sources lose no credit and stall on nothing.
 * It sends /I/ on its transmit port. A frame it was sending is cut short and
   ended with /E/ and /T/.
-* Copies from other ports that reach a queue head for it while it is stopped
-  are dropped and count as ``CNT_DROP_DISABLED`` of their ingress. Copies that
-  reach the head after it restarts are sent.
+* Every copy for it that was queued before it restarts, by any port, is dropped
+  as it reaches the head of its queue, also after the restart, and counts as
+  ``CNT_DROP_DISABLED`` of its ingress. A copy is queued when its frame's
+  forwarding decision is taken, so a frame whose /S/ reaches its ingress pins
+  from 24 cycles before to 4 cycles after the restart may have its copy for the
+  port sent or dropped. Copies queued later are sent.
 * It keeps its settings and counters.
 
 When the port restarts, its egress discards until the next frame begins, so
 no fragment with a good FCS can leave. Frames it receives from then on are
-forwarded normally. ``PORT_STATUS.busy`` reads 1 while frames it received
-before the stop may still be waiting to be dropped. The design bounds that
-time by the worst case, so busy clears between 262,145 and 266,240 cycles
-(about 0.81 ms) after the stop began.
+forwarded normally. ``PORT_STATUS.busy`` is counted, not timed. It reads 1 from
+the write that stops the port for as long as the port is stopped, and after the
+restart for as long as any buffer still holds a copy for the port that was
+queued before the restart, or a queued copy of a frame that the port received
+before the stop. It reads 0 at most four cycles after the last of those copies
+leaves its queue, and at once after a restart with none queued. A transfer that
+was already granted when the port stopped does not hold busy.
 
 For the CPU port, a stop also holds ``s_axis_tready`` low. A packet that was
 being injected is dropped and counted in ``INJECT_DROPS``, and once the port
