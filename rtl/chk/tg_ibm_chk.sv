@@ -10,18 +10,18 @@ module tg_ibm_chk
     input logic rst_n,
 
     input logic init_done,
-    input logic [PAGE_CNT_W-1:0] fl_count,
-    input logic fl_pop,
-    input logic [PAGE_W-1:0] fl_head_page,
-    input logic fl_push_a,
-    input logic [PAGE_W-1:0] fl_push_a_page,
-    input logic fl_push_b,
-    input logic [PAGE_W-1:0] fl_push_b_page,
+    input logic [PAGE_CNT_W-1:0] free_count,
+    input logic free_pop,
+    input logic [PAGE_W-1:0] free_head_page,
+    input logic free_push_a,
+    input logic [PAGE_W-1:0] free_push_a_page,
+    input logic free_push_b,
+    input logic [PAGE_W-1:0] free_push_b_page,
 
-    input logic rd_valid,
-    input logic [PAGE_W-1:0] rd_page,
-    input logic [WORD_CNT_W-1:0] rd_word,
-    input logic [WORD_CNT_W-1:0] rd_frame_words,
+    input logic read_valid,
+    input logic [PAGE_W-1:0] read_page,
+    input logic [WORD_CNT_W-1:0] read_word,
+    input logic [WORD_CNT_W-1:0] read_frame_words,
 
     input logic rx_beat_valid,
     input logic rx_beat_hdr,
@@ -29,9 +29,9 @@ module tg_ibm_chk
     input logic fwd_final,
     input logic sof_valid,
     input logic [PAGE_W-1:0] sof_frame,
-    input logic enq_valid,
-    input logic [PAGE_W-1:0] enq_frame,
-    input logic enq_class,
+    input logic enqueue_valid,
+    input logic [PAGE_W-1:0] enqueue_frame,
+    input logic enqueue_class,
     input logic fast_req_valid,
     input logic fast_req_class,
     input logic grant_valid,
@@ -61,41 +61,41 @@ module tg_ibm_chk
     if (!rst_n) begin
       owned_q <= '0;
     end else begin
-      if (fl_push_a) begin
-        owned_q[fl_push_a_page] <= 1'b0;
+      if (free_push_a) begin
+        owned_q[free_push_a_page] <= 1'b0;
       end
-      if (fl_push_b) begin
-        owned_q[fl_push_b_page] <= 1'b0;
+      if (free_push_b) begin
+        owned_q[free_push_b_page] <= 1'b0;
       end
-      if (fl_pop) begin
-        owned_q[fl_head_page] <= 1'b1;
+      if (free_pop) begin
+        owned_q[free_head_page] <= 1'b1;
       end
     end
   end
 
   a_pop_free_page :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fl_pop) || (!owned_q[fl_head_page]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(free_pop) || (!owned_q[free_head_page]));
   a_pop_init_done :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fl_pop) || (init_done && (fl_count != '0)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(free_pop) || (init_done && (free_count != '0)));
   a_push_a_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fl_push_a) || (owned_q[fl_push_a_page]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(free_push_a) || (owned_q[free_push_a_page]));
   a_push_b_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fl_push_b) || (owned_q[fl_push_b_page]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(free_push_b) || (owned_q[free_push_b_page]));
   a_push_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(fl_push_a && fl_push_b) || (fl_push_a_page != fl_push_b_page));
+      !(free_push_a && free_push_b) || (free_push_a_page != free_push_b_page));
   a_push_not_popped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(fl_pop && (fl_push_a || fl_push_b)) || (!(fl_push_a && (fl_push_a_page == fl_head_page)) && !(fl_push_b && (fl_push_b_page == fl_head_page))));
+      !(free_pop && (free_push_a || free_push_b)) || (!(free_push_a && (free_push_a_page == free_head_page)) && !(free_push_b && (free_push_b_page == free_head_page))));
   a_page_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(init_done) || ((fl_count + owned_count) == PAGE_CNT_W'(PAGES)));
+      !(init_done) || ((free_count + owned_count) == PAGE_CNT_W'(PAGES)));
 
   // Reads behind writer, owned pages
   a_read_written :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid) || (rd_word < rd_frame_words));
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_valid) || (read_word < read_frame_words));
   a_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid) || (owned_q[rd_page]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_valid) || (owned_q[read_page]));
 
   // Final result before next header
   logic final_pending_q;
@@ -203,8 +203,8 @@ module tg_ibm_chk
       if (sof_valid) begin
         frame_seq_q[sof_frame] <= header_seq_q;
       end
-      if (enq_valid) begin
-        frame_class_q[enq_frame] <= enq_class;
+      if (enqueue_valid) begin
+        frame_class_q[enqueue_frame] <= enqueue_class;
       end
       if (fast_req_valid) begin
         fast_class_q <= fast_req_class;
@@ -226,27 +226,27 @@ endmodule
 bind tg_ibm tg_ibm_chk u_ibm_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .init_done(fl_init_done),
-    .fl_count(fl_count),
-    .fl_pop(fl_pop),
-    .fl_head_page(fl_head_page),
-    .fl_push_a(fl_push_a),
-    .fl_push_a_page(fl_push_a_page),
-    .fl_push_b(fl_push_b),
-    .fl_push_b_page(fl_push_b_page),
-    .rd_valid(rd_valid),
-    .rd_page(rd_addr[tg_pkg::BUF_ADDR_W-1:tg_pkg::PAGE_OFFSET_W]),
-    .rd_word(rd_word),
-    .rd_frame_words(frame_state[rd_frame].words),
+    .init_done(free_init_done),
+    .free_count(free_count),
+    .free_pop(free_pop),
+    .free_head_page(free_head_page),
+    .free_push_a(free_push_a),
+    .free_push_a_page(free_push_a_page),
+    .free_push_b(free_push_b),
+    .free_push_b_page(free_push_b_page),
+    .read_valid(read_valid),
+    .read_page(read_addr[tg_pkg::BUF_ADDR_W-1:tg_pkg::PAGE_OFFSET_W]),
+    .read_word(read_word),
+    .read_frame_words(frame_state[read_frame].words),
     .rx_beat_valid(rx_beat_valid),
     .rx_beat_hdr(rx_beat.hdr),
     .fwd_valid(fwd.valid),
     .fwd_final(fwd.final_dec),
-    .sof_valid(sof_evt.valid),
-    .sof_frame(sof_evt.frame),
-    .enq_valid(enq.valid),
-    .enq_frame(enq.frame),
-    .enq_class(enq.mc_class),
+    .sof_valid(sof_event.valid),
+    .sof_frame(sof_event.frame),
+    .enqueue_valid(enqueue.valid),
+    .enqueue_frame(enqueue.frame),
+    .enqueue_class(enqueue.mc_class),
     .bypass_unit_valid(unit_out_valid),
     .fast_req_valid(ibm_arb_fast_req.valid),
     .fast_req_class(ibm_arb_fast_req.mc_class),

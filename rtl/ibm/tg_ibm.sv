@@ -54,40 +54,40 @@ module tg_ibm
   tg_ibm_frame_info_t info_read_data;
 
   // Free list
-  logic fl_pop;
-  logic [PAGE_W-1:0] fl_head_page;
-  logic fl_push_a;
-  logic [PAGE_W-1:0] fl_push_a_page;
-  logic fl_push_b;
-  logic [PAGE_W-1:0] fl_push_b_page;
-  logic [PAGE_CNT_W-1:0] fl_count;
-  logic fl_init_done;
+  logic free_pop;
+  logic [PAGE_W-1:0] free_head_page;
+  logic free_push_a;
+  logic [PAGE_W-1:0] free_push_a_page;
+  logic free_push_b;
+  logic [PAGE_W-1:0] free_push_b_page;
+  logic [PAGE_CNT_W-1:0] free_count;
+  logic free_init_done;
 
   // Buffer
-  logic bank_wr_valid;
-  logic [BUF_ADDR_W-1:0] bank_wr_addr;
-  logic [DATA_W-1:0] bank_wr_data;
-  logic rd_valid;
-  logic [BUF_ADDR_W-1:0] rd_addr;
-  logic [DATA_W-1:0] rd_data;
+  logic bank_write_valid;
+  logic [BUF_ADDR_W-1:0] bank_write_addr;
+  logic [DATA_W-1:0] bank_write_data;
+  logic read_valid;
+  logic [BUF_ADDR_W-1:0] read_addr;
+  logic [DATA_W-1:0] read_data;
   // Read issue position, observed by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
-  logic [PAGE_W-1:0] rd_frame;
-  logic [WORD_CNT_W-1:0] rd_word;
+  logic [PAGE_W-1:0] read_frame;
+  logic [WORD_CNT_W-1:0] read_word;
   // verilator lint_on UNUSEDSIGNAL
 
   // Writer to queues
-  tg_ibm_enq_t enq;
-  tg_ibm_frame_evt_t sof_evt;
-  tg_ibm_frame_evt_t alloc_evt;
-  tg_ibm_frame_evt_t release_evt;
-  tg_ibm_frame_evt_t stream_end_evt;
+  tg_ibm_enqueue_t enqueue;
+  tg_ibm_frame_event_t sof_event;
+  tg_ibm_frame_event_t alloc_event;
+  tg_ibm_frame_event_t release_event;
+  tg_ibm_frame_event_t stream_end_event;
   tg_ibm_start_t stream_start;
-  logic [PAGE_W-1:0] cur_frame;
-  logic cur_refs_one;
+  logic [PAGE_W-1:0] current_frame;
+  logic current_refs_one;
   logic [NUM_XPORTS-1:0] voq_busy_map;
-  logic [NUM_XPORTS-1:0] mcq_uc_map;
-  logic [NUM_XPORTS-1:0] mcq_mc_map;
+  logic [NUM_XPORTS-1:0] mc_queue_uc_map;
+  logic [NUM_XPORTS-1:0] mc_queue_mc_map;
   logic cpu_over;
   logic [NUM_XPORTS-1:0] stale_map;
   logic own_stale;
@@ -115,25 +115,25 @@ module tg_ibm
   tg_ibm_free_list u_free_list (
       .clk(clk),
       .rst_n(rst_n),
-      .pop(fl_pop),
-      .head_page(fl_head_page),
-      .push_a(fl_push_a),
-      .push_a_page(fl_push_a_page),
-      .push_b(fl_push_b),
-      .push_b_page(fl_push_b_page),
-      .count(fl_count),
-      .init_done(fl_init_done)
+      .pop(free_pop),
+      .head_page(free_head_page),
+      .push_a(free_push_a),
+      .push_a_page(free_push_a_page),
+      .push_b(free_push_b),
+      .push_b_page(free_push_b_page),
+      .count(free_count),
+      .init_done(free_init_done)
   );
 
   tg_ibm_banks u_banks (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_valid(bank_wr_valid),
-      .wr_addr(bank_wr_addr),
-      .wr_data(bank_wr_data),
-      .rd_valid(rd_valid),
-      .rd_addr(rd_addr),
-      .rd_data(rd_data)
+      .write_valid(bank_write_valid),
+      .write_addr(bank_write_addr),
+      .write_data(bank_write_data),
+      .read_valid(read_valid),
+      .read_addr(read_addr),
+      .read_data(read_data)
   );
 
   tg_ibm_writer #(
@@ -152,10 +152,10 @@ module tg_ibm
       .arb_ibm_grant(arb_ibm_grant),
       .ibm_arb_fast_req(ibm_arb_fast_req),
       .voq_busy_map(voq_busy_map),
-      .mcq_uc_map(mcq_uc_map),
-      .mcq_mc_map(mcq_mc_map),
+      .mc_queue_uc_map(mc_queue_uc_map),
+      .mc_queue_mc_map(mc_queue_mc_map),
       .cpu_over(cpu_over),
-      .cur_refs_one(cur_refs_one),
+      .current_refs_one(current_refs_one),
       .stream_free(stream_free),
       .bypass_collecting(bypass_collecting),
       .bypass_req(bypass_req),
@@ -163,26 +163,26 @@ module tg_ibm
       .bypass_meta(bypass_meta),
       .bypass_decide(bypass_decide),
       .bypass_stomp(bypass_stomp),
-      .fl_init_done(fl_init_done),
-      .fl_count(fl_count),
-      .fl_head_page(fl_head_page),
-      .fl_pop(fl_pop),
-      .fl_push(fl_push_a),
-      .fl_push_page(fl_push_a_page),
-      .bank_wr_valid(bank_wr_valid),
-      .bank_wr_addr(bank_wr_addr),
-      .bank_wr_data(bank_wr_data),
+      .free_init_done(free_init_done),
+      .free_count(free_count),
+      .free_head_page(free_head_page),
+      .free_pop(free_pop),
+      .free_push(free_push_a),
+      .free_push_page(free_push_a_page),
+      .bank_write_valid(bank_write_valid),
+      .bank_write_addr(bank_write_addr),
+      .bank_write_data(bank_write_data),
       .page_link(page_link),
       .frame_state(frame_state),
       .frame_meta(frame_meta),
       .info_write(info_write),
       .info_write_frame(info_write_frame),
       .info_write_data(info_write_data),
-      .enq(enq),
-      .sof_evt(sof_evt),
-      .alloc_evt(alloc_evt),
-      .release_evt(release_evt),
-      .cur_frame(cur_frame),
+      .enqueue(enqueue),
+      .sof_event(sof_event),
+      .alloc_event(alloc_event),
+      .release_event(release_event),
+      .current_frame(current_frame),
       .drop_vlan(drop_vlan),
       .drop_admission(drop_admission),
       .drop_cpu_limit(drop_cpu_limit),
@@ -259,24 +259,24 @@ module tg_ibm
       .page_link(page_link),
       .frame_state(frame_state),
       .frame_meta(frame_meta),
-      .enq(enq),
-      .sof_evt(sof_evt),
-      .alloc_evt(alloc_evt),
-      .release_evt(release_evt),
-      .stream_end_evt(stream_end_evt),
-      .cur_frame(cur_frame),
-      .cur_refs_one(cur_refs_one),
+      .enqueue(enqueue),
+      .sof_event(sof_event),
+      .alloc_event(alloc_event),
+      .release_event(release_event),
+      .stream_end_event(stream_end_event),
+      .current_frame(current_frame),
+      .current_refs_one(current_refs_one),
       .ibm_arb_req(ibm_arb_req),
       .arb_ibm_grant(arb_ibm_grant),
       .stream_start(stream_start),
       .voq_busy_map(voq_busy_map),
-      .mcq_uc_map(mcq_uc_map),
-      .mcq_mc_map(mcq_mc_map),
+      .mc_queue_uc_map(mc_queue_uc_map),
+      .mc_queue_mc_map(mc_queue_mc_map),
       .cpu_over(cpu_over),
       .stale_map(stale_map),
       .own_stale(own_stale),
-      .fl_push(fl_push_b),
-      .fl_push_page(fl_push_b_page),
+      .free_push(free_push_b),
+      .free_push_page(free_push_b_page),
       .drop_disabled(drop_disabled)
   );
 
@@ -303,11 +303,11 @@ module tg_ibm
       .info_read(info_read),
       .info_read_frame(info_read_frame),
       .info_read_data(info_read_data),
-      .bank_wr_valid(bank_wr_valid),
-      .bank_wr_bank(bank_wr_addr[BANK_W-1:0]),
-      .rd_valid(rd_valid),
-      .rd_addr(rd_addr),
-      .rd_data(rd_data),
+      .bank_write_valid(bank_write_valid),
+      .bank_write_bank(bank_write_addr[BANK_W-1:0]),
+      .read_valid(read_valid),
+      .read_addr(read_addr),
+      .read_data(read_data),
       .bypass_out_valid(bypass_out_valid),
       .bypass_out(bypass_out),
       .bypass_active(bypass_active),
@@ -316,9 +316,9 @@ module tg_ibm
       .ibm_xbar_beat(ibm_xbar_beat),
       .ibm_arb_release(ibm_arb_release),
       .stream_free(stream_free),
-      .stream_end_evt(stream_end_evt),
-      .rd_frame(rd_frame),
-      .rd_word(rd_word)
+      .stream_end_event(stream_end_event),
+      .read_frame(read_frame),
+      .read_word(read_word)
   );
 
   // The registered map feeds a wide OR across every buffer manager
@@ -330,8 +330,8 @@ module tg_ibm
     end
   end
 
-  assign free_pages = fl_count;
-  assign init_done  = fl_init_done;
+  assign free_pages = free_count;
+  assign init_done  = free_init_done;
 
   // Stomped copies are counted a cycle later, off the registered map
   always_ff @(posedge clk or negedge rst_n) begin

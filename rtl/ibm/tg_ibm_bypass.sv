@@ -40,7 +40,7 @@ module tg_ibm_bypass
     BYPASS_ACTIVE
   } tg_bypass_state_e;
 
-  localparam int unsigned HOLD_CNT_W = $clog2(HOLD_DEPTH + 1);
+  localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
 
   tg_bypass_state_e state_q;
   logic [STREAM_W-1:0] stream_q;
@@ -54,7 +54,7 @@ module tg_ibm_bypass
   logic hold_push;
   logic hold_pop;
   tg_beat_t hold_head;
-  logic [HOLD_CNT_W-1:0] hold_count;
+  logic [HOLD_COUNT_W-1:0] hold_count;
   logic hold_empty;
   logic hold_full;
 
@@ -112,7 +112,7 @@ module tg_ibm_bypass
 
   // One more beat can arrive while the grant is awaited
   assign bypass_collecting = (state_q == BYPASS_COLLECT) && !overflow_q &&
-      (hold_count < HOLD_CNT_W'(HOLD_DEPTH - 1));
+      (hold_count < HOLD_COUNT_W'(HOLD_DEPTH - 1));
   assign bypass_active = (state_q == BYPASS_ACTIVE);
   assign bypass_stream = stream_q;
 

@@ -27,7 +27,7 @@ package tg_ibm_pkg;
     logic [PORT_W-1:0] voq_port;
     logic mc;
     logic [NUM_XPORTS-1:0] mc_map;
-  } tg_ibm_enq_t;
+  } tg_ibm_enqueue_t;
 
   // Start a read stream
   typedef struct packed {
@@ -43,7 +43,7 @@ package tg_ibm_pkg;
   typedef struct packed {
     logic valid;
     logic [PAGE_W-1:0] frame;
-  } tg_ibm_frame_evt_t;
+  } tg_ibm_frame_event_t;
 
   // Per-frame facts that every queue head reads, kept in flops
   typedef struct packed {

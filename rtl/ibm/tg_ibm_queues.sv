@@ -24,13 +24,13 @@ module tg_ibm_queues
     input tg_ibm_frame_state_t frame_state[PAGES],
     input tg_ibm_frame_meta_t frame_meta[PAGES],
 
-    input tg_ibm_enq_t enq,
-    input tg_ibm_frame_evt_t sof_evt,
-    input tg_ibm_frame_evt_t alloc_evt,
-    input tg_ibm_frame_evt_t release_evt,
-    input tg_ibm_frame_evt_t stream_end_evt,
-    input logic [PAGE_W-1:0] cur_frame,
-    output logic cur_refs_one,
+    input tg_ibm_enqueue_t enqueue,
+    input tg_ibm_frame_event_t sof_event,
+    input tg_ibm_frame_event_t alloc_event,
+    input tg_ibm_frame_event_t release_event,
+    input tg_ibm_frame_event_t stream_end_event,
+    input logic [PAGE_W-1:0] current_frame,
+    output logic current_refs_one,
 
     // Arbiter
     output tg_arb_req_t ibm_arb_req,
@@ -39,8 +39,8 @@ module tg_ibm_queues
 
     // Queue state
     output logic [NUM_XPORTS-1:0] voq_busy_map,
-    output logic [NUM_XPORTS-1:0] mcq_uc_map,
-    output logic [NUM_XPORTS-1:0] mcq_mc_map,
+    output logic [NUM_XPORTS-1:0] mc_queue_uc_map,
+    output logic [NUM_XPORTS-1:0] mc_queue_mc_map,
     output logic cpu_over,
 
     // Ports with copies queued here before their last stop ended
@@ -48,8 +48,8 @@ module tg_ibm_queues
     output logic own_stale,
 
     // Pages of released frames
-    output logic fl_push,
-    output logic [PAGE_W-1:0] fl_push_page,
+    output logic free_push,
+    output logic [PAGE_W-1:0] free_push_page,
 
     output logic drop_disabled
 );
@@ -63,8 +63,8 @@ module tg_ibm_queues
   logic [NUM_XPORTS-1:0] mc_residual_q[PAGES];
   logic [PAGES-1:0] mc_class_q;
   logic [PAGES-1:0] in_cpu_queue_q;
-  logic [PAGE_CNT_W-1:0] mcq_uc_count_q[NUM_XPORTS];
-  logic [PAGE_CNT_W-1:0] mcq_mc_count_q[NUM_XPORTS];
+  logic [PAGE_CNT_W-1:0] mc_queue_uc_count_q[NUM_XPORTS];
+  logic [PAGE_CNT_W-1:0] mc_queue_mc_count_q[NUM_XPORTS];
   logic [PAGE_CNT_W-1:0] voq_count_q[NUM_XPORTS];
   logic [PAGE_CNT_W-1:0] stale_voq_count_q[NUM_XPORTS];
   logic [PAGE_CNT_W-1:0] stale_mc_count_q[NUM_XPORTS];
@@ -87,8 +87,8 @@ module tg_ibm_queues
       flush_mark_q <= '0;
     end else if (flush) begin
       flush_mark_q <= '1;
-    end else if (enq.valid) begin
-      flush_mark_q[enq.frame] <= 1'b0;
+    end else if (enqueue.valid) begin
+      flush_mark_q[enqueue.frame] <= 1'b0;
     end
   end
 
@@ -268,13 +268,13 @@ module tg_ibm_queues
     if (drop_pop) begin
       queue_pop[drop_queue] = 1'b1;
     end
-    if (enq.valid && enq.cpu) begin
+    if (enqueue.valid && enqueue.cpu) begin
       queue_push[CPU_PORT] = 1'b1;
     end
-    if (enq.valid && enq.voq) begin
-      queue_push[enq.voq_port] = 1'b1;
+    if (enqueue.valid && enqueue.voq) begin
+      queue_push[enqueue.voq_port] = 1'b1;
     end
-    if (enq.valid && enq.mc) begin
+    if (enqueue.valid && enqueue.mc) begin
       queue_push[MC_QUEUE] = 1'b1;
     end
   end
@@ -296,16 +296,16 @@ module tg_ibm_queues
         if (queue_pop[queue]) begin
           if (single) begin
             queue_valid_q[queue] <= queue_push[queue];
-            queue_head_q[queue]  <= enq.frame;
+            queue_head_q[queue]  <= enqueue.frame;
           end else begin
             queue_head_q[queue] <= head_next;
           end
         end else if (queue_push[queue] && !queue_valid_q[queue]) begin
           queue_valid_q[queue] <= 1'b1;
-          queue_head_q[queue]  <= enq.frame;
+          queue_head_q[queue]  <= enqueue.frame;
         end
         if (queue_push[queue]) begin
-          queue_tail_q[queue] <= enq.frame;
+          queue_tail_q[queue] <= enqueue.frame;
         end
       end
     end
@@ -314,18 +314,18 @@ module tg_ibm_queues
   // Each queue takes at most one push a cycle, so one link write each
   logic link_other;
   logic [QUEUE_W-1:0] link_other_queue;
-  assign link_other_queue = enq.mc ? QUEUE_W'(MC_QUEUE) : QUEUE_W'(enq.voq_port);
-  assign link_other = enq.valid && (enq.mc || enq.voq) && queue_valid_q[link_other_queue] &&
+  assign link_other_queue = enqueue.mc ? QUEUE_W'(MC_QUEUE) : QUEUE_W'(enqueue.voq_port);
+  assign link_other = enqueue.valid && (enqueue.mc || enqueue.voq) && queue_valid_q[link_other_queue] &&
       !(queue_pop[link_other_queue] &&
         (queue_head_q[link_other_queue] == queue_tail_q[link_other_queue]));
 
   always_ff @(posedge clk) begin
     if (link_other) begin
-      next_frame_q[queue_tail_q[link_other_queue]] <= enq.frame;
+      next_frame_q[queue_tail_q[link_other_queue]] <= enqueue.frame;
     end
-    if (enq.valid && enq.cpu && queue_valid_q[CPU_PORT] &&
+    if (enqueue.valid && enqueue.cpu && queue_valid_q[CPU_PORT] &&
         !(queue_pop[CPU_PORT] && (queue_head_q[CPU_PORT] == queue_tail_q[CPU_PORT]))) begin
-      next_cpu_q[queue_tail_q[CPU_PORT]] <= enq.frame;
+      next_cpu_q[queue_tail_q[CPU_PORT]] <= enqueue.frame;
     end
   end
 
@@ -337,9 +337,9 @@ module tg_ibm_queues
         mc_residual_q[frame] <= '0;
       end
     end else begin
-      if (enq.valid) begin
-        mc_class_q[enq.frame] <= enq.mc_class;
-        mc_residual_q[enq.frame] <= enq.mc ? enq.mc_map : '0;
+      if (enqueue.valid) begin
+        mc_class_q[enqueue.frame] <= enqueue.mc_class;
+        mc_residual_q[enqueue.frame] <= enqueue.mc ? enqueue.mc_map : '0;
       end
       if (grant_ok && arb_ibm_grant.mc) begin
         mc_residual_q[mc_head] <= grant_residual_next;
@@ -357,18 +357,18 @@ module tg_ibm_queues
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int port = 0; port < NUM_XPORTS; port++) begin
-        mcq_uc_count_q[port] <= '0;
-        mcq_mc_count_q[port] <= '0;
+        mc_queue_uc_count_q[port] <= '0;
+        mc_queue_mc_count_q[port] <= '0;
       end
     end else begin
       for (int port = 0; port < NUM_XPORTS; port++) begin
         logic add;
         logic sub;
-        add = enq.valid && enq.mc && enq.mc_map[port];
+        add = enqueue.valid && enqueue.mc && enqueue.mc_map[port];
         sub = mc_leave_map[port];
-        mcq_uc_count_q[port] <= mcq_uc_count_q[port] + PAGE_CNT_W'(add && !enq.mc_class) -
+        mc_queue_uc_count_q[port] <= mc_queue_uc_count_q[port] + PAGE_CNT_W'(add && !enqueue.mc_class) -
             PAGE_CNT_W'(sub && !mc_class_q[mc_head]);
-        mcq_mc_count_q[port] <= mcq_mc_count_q[port] + PAGE_CNT_W'(add && enq.mc_class) -
+        mc_queue_mc_count_q[port] <= mc_queue_mc_count_q[port] + PAGE_CNT_W'(add && enqueue.mc_class) -
             PAGE_CNT_W'(sub && mc_class_q[mc_head]);
       end
     end
@@ -376,8 +376,8 @@ module tg_ibm_queues
 
   always_comb begin
     for (int port = 0; port < NUM_XPORTS; port++) begin
-      mcq_uc_map[port] = mcq_uc_count_q[port] != '0;
-      mcq_mc_map[port] = mcq_mc_count_q[port] != '0;
+      mc_queue_uc_map[port] = mc_queue_uc_count_q[port] != '0;
+      mc_queue_mc_map[port] = mc_queue_mc_count_q[port] != '0;
     end
   end
   assign voq_busy_map = voq_valid_map;
@@ -401,9 +401,9 @@ module tg_ibm_queues
         logic mc_sub;
         voq_count_next = voq_count_q[port] + PAGE_CNT_W'(queue_push[port]) -
             PAGE_CNT_W'(queue_pop[port]);
-        mc_add = enq.valid && enq.mc && enq.mc_map[port];
+        mc_add = enqueue.valid && enqueue.mc && enqueue.mc_map[port];
         mc_sub = mc_leave_map[port];
-        mc_count_next = mcq_uc_count_q[port] + mcq_mc_count_q[port] + PAGE_CNT_W'(mc_add) -
+        mc_count_next = mc_queue_uc_count_q[port] + mc_queue_mc_count_q[port] + PAGE_CNT_W'(mc_add) -
             PAGE_CNT_W'(mc_sub);
         voq_count_q[port] <= voq_count_next;
         if (!egress_enable_map[port]) begin
@@ -444,11 +444,11 @@ module tg_ibm_queues
   assign cpu_pop_frame = queue_head_q[CPU_PORT];
   always_comb begin
     cpu_add = '0;
-    if (enq.valid && enq.cpu) begin
-      cpu_add = frame_state[enq.frame].pages +
-          PAGE_CNT_W'(alloc_evt.valid && (alloc_evt.frame == enq.frame));
+    if (enqueue.valid && enqueue.cpu) begin
+      cpu_add = frame_state[enqueue.frame].pages +
+          PAGE_CNT_W'(alloc_event.valid && (alloc_event.frame == enqueue.frame));
     end
-    if (alloc_evt.valid && in_cpu_queue_q[alloc_evt.frame]) begin
+    if (alloc_event.valid && in_cpu_queue_q[alloc_event.frame]) begin
       cpu_add = cpu_add + PAGE_CNT_W'(1);
     end
     cpu_sub = cpu_pop ? frame_state[cpu_pop_frame].pages : '0;
@@ -463,8 +463,8 @@ module tg_ibm_queues
       if (cpu_pop) begin
         in_cpu_queue_q[cpu_pop_frame] <= 1'b0;
       end
-      if (enq.valid && enq.cpu) begin
-        in_cpu_queue_q[enq.frame] <= 1'b1;
+      if (enqueue.valid && enqueue.cpu) begin
+        in_cpu_queue_q[enqueue.frame] <= 1'b1;
       end
     end
   end
@@ -487,23 +487,23 @@ module tg_ibm_queues
         logic [REF_W-1:0] refs_next;
         refs_add = '0;
         refs_sub = '0;
-        if (enq.valid && (enq.frame == PAGE_W'(frame))) begin
-          refs_add = REF_W'(enq.cpu) + REF_W'(enq.voq || enq.mc);
+        if (enqueue.valid && (enqueue.frame == PAGE_W'(frame))) begin
+          refs_add = REF_W'(enqueue.cpu) + REF_W'(enqueue.voq || enqueue.mc);
         end
         if (grant_mc_keep && (grant_frame == PAGE_W'(frame))) begin
           refs_add = refs_add + REF_W'(1);
         end
-        if (stream_end_evt.valid && (stream_end_evt.frame == PAGE_W'(frame))) begin
+        if (stream_end_event.valid && (stream_end_event.frame == PAGE_W'(frame))) begin
           refs_sub = refs_sub + REF_W'(1);
         end
         if (drop_pop && (drop_frame == PAGE_W'(frame))) begin
           refs_sub = refs_sub + REF_W'(1);
         end
-        if (release_evt.valid && (release_evt.frame == PAGE_W'(frame))) begin
+        if (release_event.valid && (release_event.frame == PAGE_W'(frame))) begin
           refs_sub = refs_sub + REF_W'(1);
         end
         refs_next = refs_q[frame] + refs_add - refs_sub;
-        if (sof_evt.valid && (sof_evt.frame == PAGE_W'(frame))) begin
+        if (sof_event.valid && (sof_event.frame == PAGE_W'(frame))) begin
           refs_q[frame] <= REF_W'(1);
           refs_zero_next[frame] <= 1'b0;
         end else begin
@@ -514,7 +514,7 @@ module tg_ibm_queues
     end
   end
 
-  assign cur_refs_one = refs_q[cur_frame] == REF_W'(1);
+  assign current_refs_one = refs_q[current_frame] == REF_W'(1);
 
   // Page walk of released frames
   logic walk_active_q;
@@ -538,8 +538,8 @@ module tg_ibm_queues
   end
   assign walk_pick_state = frame_state[walk_pick];
 
-  assign fl_push = walk_active_q || walk_pick_any;
-  assign fl_push_page = walk_active_q ? walk_page_q : walk_pick;
+  assign free_push = walk_active_q || walk_pick_any;
+  assign free_push_page = walk_active_q ? walk_page_q : walk_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

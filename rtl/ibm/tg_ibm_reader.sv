@@ -22,11 +22,11 @@ module tg_ibm_reader
     input tg_ibm_frame_info_t info_read_data,
 
     // Buffer
-    input logic bank_wr_valid,
-    input logic [BANK_W-1:0] bank_wr_bank,
-    output logic rd_valid,
-    output logic [BUF_ADDR_W-1:0] rd_addr,
-    input logic [DATA_W-1:0] rd_data,
+    input logic bank_write_valid,
+    input logic [BANK_W-1:0] bank_write_bank,
+    output logic read_valid,
+    output logic [BUF_ADDR_W-1:0] read_addr,
+    input logic [DATA_W-1:0] read_data,
 
     // Bypass
     input logic bypass_out_valid,
@@ -39,14 +39,14 @@ module tg_ibm_reader
     output tg_release_t ibm_arb_release,
 
     output logic stream_free,
-    output tg_ibm_frame_evt_t stream_end_evt,
+    output tg_ibm_frame_event_t stream_end_event,
 
     // Read issue, for the checker
-    output logic [PAGE_W-1:0] rd_frame,
-    output logic [WORD_CNT_W-1:0] rd_word
+    output logic [PAGE_W-1:0] read_frame,
+    output logic [WORD_CNT_W-1:0] read_word
 );
 
-  localparam int unsigned PREFETCH_CNT_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
 
   logic [STREAMS-1:0] stream_active_q;
   logic [STREAMS-1:0] stream_empty_q;
@@ -74,7 +74,7 @@ module tg_ibm_reader
   logic [STREAMS-1:0] fifo_push;
   logic [STREAMS-1:0] fifo_pop;
   tg_beat_t fifo_head[STREAMS];
-  logic [PREFETCH_CNT_W-1:0] fifo_count[STREAMS];
+  logic [PREFETCH_COUNT_W-1:0] fifo_count[STREAMS];
   logic [STREAMS-1:0] fifo_empty;
   // The issue credit keeps the prefetch FIFOs from filling up
   // verilator lint_off UNUSEDSIGNAL
@@ -84,7 +84,7 @@ module tg_ibm_reader
 
   always_comb begin
     fifo_push_beat = issue_beat_q;
-    fifo_push_beat.data = rd_data;
+    fifo_push_beat.data = read_data;
   end
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_prefetch
@@ -126,14 +126,14 @@ module tg_ibm_reader
     for (int stream = 0; stream < STREAMS; stream++) begin
       tg_ibm_frame_state_t state;
       logic [WORD_CNT_W-1:0] word;
-      logic [PREFETCH_CNT_W:0] used;
+      logic [PREFETCH_COUNT_W:0] used;
       state = frame_state[stream_frame_q[stream]];
       word = stream_word_q[stream];
-      used = (PREFETCH_CNT_W + 1)'(fifo_count[stream]) + (PREFETCH_CNT_W + 1)'(fifo_push[stream]);
+      used = (PREFETCH_COUNT_W + 1)'(fifo_count[stream]) + (PREFETCH_COUNT_W + 1)'(fifo_push[stream]);
       issue_ready[stream] = stream_active_q[stream] && !stream_empty_q[stream] &&
           !stream_issued_last_q[stream] && (word < state.words) &&
-          (used < (PREFETCH_CNT_W + 1)'(PREFETCH_DEPTH)) &&
-          !(bank_wr_valid && (word[BANK_W-1:0] == bank_wr_bank));
+          (used < (PREFETCH_COUNT_W + 1)'(PREFETCH_DEPTH)) &&
+          !(bank_write_valid && (word[BANK_W-1:0] == bank_write_bank));
     end
   end
   // verilator lint_on UNUSEDSIGNAL
@@ -172,10 +172,10 @@ module tg_ibm_reader
     issue_beat.nbytes = issue_beat.eop ? issue_state.nbytes : NBYTES_W'(LANES);
   end
 
-  assign rd_valid = issue_any;
-  assign rd_addr  = {issue_page, issue_word[PAGE_OFFSET_W-1:0]};
-  assign rd_frame = issue_frame;
-  assign rd_word  = issue_word;
+  assign read_valid = issue_any;
+  assign read_addr  = {issue_page, issue_word[PAGE_OFFSET_W-1:0]};
+  assign read_frame = issue_frame;
+  assign read_word  = issue_word;
 
   // Crossbar input
   logic [STREAMS-1:0] out_ready;
@@ -257,8 +257,8 @@ module tg_ibm_reader
     end
   end
 
-  assign stream_end_evt.valid = out_last;
-  assign stream_end_evt.frame = stream_frame_q[out_pick];
+  assign stream_end_event.valid = out_last;
+  assign stream_end_event.frame = stream_frame_q[out_pick];
 
   logic [STREAMS-1:0] bypass_busy;
   always_comb begin

@@ -31,10 +31,10 @@ module tg_ibm_writer
 
     // Queue state
     input logic [NUM_XPORTS-1:0] voq_busy_map,
-    input logic [NUM_XPORTS-1:0] mcq_uc_map,
-    input logic [NUM_XPORTS-1:0] mcq_mc_map,
+    input logic [NUM_XPORTS-1:0] mc_queue_uc_map,
+    input logic [NUM_XPORTS-1:0] mc_queue_mc_map,
     input logic cpu_over,
-    input logic cur_refs_one,
+    input logic current_refs_one,
     input logic stream_free,
 
     // Bypass control
@@ -46,17 +46,17 @@ module tg_ibm_writer
     output logic [NUM_XPORTS-1:0] bypass_stomp,
 
     // Free list
-    input logic fl_init_done,
-    input logic [PAGE_CNT_W-1:0] fl_count,
-    input logic [PAGE_W-1:0] fl_head_page,
-    output logic fl_pop,
-    output logic fl_push,
-    output logic [PAGE_W-1:0] fl_push_page,
+    input logic free_init_done,
+    input logic [PAGE_CNT_W-1:0] free_count,
+    input logic [PAGE_W-1:0] free_head_page,
+    output logic free_pop,
+    output logic free_push,
+    output logic [PAGE_W-1:0] free_push_page,
 
     // Buffer write
-    output logic bank_wr_valid,
-    output logic [BUF_ADDR_W-1:0] bank_wr_addr,
-    output logic [DATA_W-1:0] bank_wr_data,
+    output logic bank_write_valid,
+    output logic [BUF_ADDR_W-1:0] bank_write_addr,
+    output logic [DATA_W-1:0] bank_write_data,
 
     // Page links and frame table
     output logic [PAGE_W-1:0] page_link[PAGES],
@@ -66,11 +66,11 @@ module tg_ibm_writer
     output logic [PAGE_W-1:0] info_write_frame,
     output tg_ibm_frame_info_t info_write_data,
 
-    output tg_ibm_enq_t enq,
-    output tg_ibm_frame_evt_t sof_evt,
-    output tg_ibm_frame_evt_t alloc_evt,
-    output tg_ibm_frame_evt_t release_evt,
-    output logic [PAGE_W-1:0] cur_frame,
+    output tg_ibm_enqueue_t enqueue,
+    output tg_ibm_frame_event_t sof_event,
+    output tg_ibm_frame_event_t alloc_event,
+    output tg_ibm_frame_event_t release_event,
+    output logic [PAGE_W-1:0] current_frame,
 
     output logic drop_vlan,
     output logic drop_admission,
@@ -82,54 +82,54 @@ module tg_ibm_writer
   localparam bit IS_CPU = (PORT == CPU_PORT);
 
   // Current frame
-  logic cur_active_q;
-  logic cur_admitted_q;
-  logic [PAGE_W-1:0] cur_frame_q;
-  logic [PAGE_W-1:0] cur_page_q;
-  logic [WORD_CNT_W-1:0] cur_word_q;
-  logic [PAGE_CNT_W-1:0] cur_pages_q;
-  logic cur_eop_seen_q;
-  logic cur_trunc_q;
-  tg_speed_e cur_speed_q;
-  logic [CYCLE_W-1:0] cur_sof_cycle_q;
-  logic [WORD_CNT_W-1:0] cur_mtu_words_q;
-  logic cur_sof_committed_q;
-  logic cur_eop_committed_q;
-  logic cur_released_q;
+  logic current_active_q;
+  logic current_admitted_q;
+  logic [PAGE_W-1:0] current_frame_q;
+  logic [PAGE_W-1:0] current_page_q;
+  logic [WORD_CNT_W-1:0] current_word_q;
+  logic [PAGE_CNT_W-1:0] current_pages_q;
+  logic current_eop_seen_q;
+  logic current_truncated_q;
+  tg_speed_e current_speed_q;
+  logic [CYCLE_W-1:0] current_sof_cycle_q;
+  logic [WORD_CNT_W-1:0] current_mtu_words_q;
+  logic current_sof_committed_q;
+  logic current_eop_committed_q;
+  logic current_released_q;
 
   // Decision
-  logic cur_first_seen_q;
-  logic cur_first_early_q;
-  logic cur_fast_pending_q;
-  logic [NUM_XPORTS-1:0] cur_launched_q;
-  logic cur_final_known_q;
+  logic current_first_seen_q;
+  logic current_first_early_q;
+  logic current_fast_pending_q;
+  logic [NUM_XPORTS-1:0] current_launched_q;
+  logic current_final_known_q;
   // Kept whole, although its valid and final flags are implied
   // verilator lint_off UNUSEDSIGNAL
-  tg_fwd_t cur_final_q;
+  tg_fwd_t current_final_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic cur_enq_done_q;
+  logic current_enqueue_done_q;
 
   // Page walk of a frame freed while it is written
   logic walk_started_q;
   logic [PAGE_W-1:0] walk_page_q;
 
   // Commit stage
-  logic wc_valid_q;
-  logic wc_write_q;
-  logic wc_sof_q;
-  logic wc_eop_q;
-  logic wc_err_q;
-  logic wc_link_q;
-  logic [PAGE_W-1:0] wc_link_from_q;
-  logic [PAGE_W-1:0] wc_frame_q;
-  logic [PAGE_W-1:0] wc_page_q;
-  logic [PAGE_OFFSET_W-1:0] wc_offset_q;
-  logic [WORD_CNT_W-1:0] wc_words_q;
-  logic [PAGE_CNT_W-1:0] wc_pages_q;
-  logic [NBYTES_W-1:0] wc_nbytes_q;
-  logic [DATA_W-1:0] wc_data_q;
-  tg_speed_e wc_speed_q;
-  logic wc_cut_ok_q;
+  logic commit_valid_q;
+  logic commit_write_q;
+  logic commit_sof_q;
+  logic commit_eop_q;
+  logic commit_err_q;
+  logic commit_link_q;
+  logic [PAGE_W-1:0] commit_link_from_q;
+  logic [PAGE_W-1:0] commit_frame_q;
+  logic [PAGE_W-1:0] commit_page_q;
+  logic [PAGE_OFFSET_W-1:0] commit_offset_q;
+  logic [WORD_CNT_W-1:0] commit_words_q;
+  logic [PAGE_CNT_W-1:0] commit_pages_q;
+  logic [NBYTES_W-1:0] commit_nbytes_q;
+  logic [DATA_W-1:0] commit_data_q;
+  tg_speed_e commit_speed_q;
+  logic commit_cut_ok_q;
 
   logic in_reset;
   // The CPU instance admits on one free page and never reads the MTU sum
@@ -147,7 +147,7 @@ module tg_ibm_writer
 
   assign in_reset  = ctl.soft_reset || !ctl.enable;
   assign rx_header = rx_beat_valid && rx_beat.hdr;
-  assign rx_data   = rx_beat_valid && !rx_beat.hdr && cur_active_q && !cur_eop_seen_q;
+  assign rx_data   = rx_beat_valid && !rx_beat.hdr && current_active_q && !current_eop_seen_q;
 
   // Admission needs ceil((MTU + 16) / 256) pages
   assign mtu_sum   = (LEN_W + 1)'(cfg.mtu) + (LEN_W + 1)'(16 + 255);
@@ -156,16 +156,16 @@ module tg_ibm_writer
   // A frame of the MTU takes ceil(MTU / 16) words plus its header
   assign mtu_words = WORD_CNT_W'(((LEN_W + 1)'(cfg.mtu) + (LEN_W + 1)'(31)) >> 4);
   if (IS_CPU) begin : g_admit_cpu
-    assign admit = fl_init_done && !in_reset && (fl_count != '0);
+    assign admit = free_init_done && !in_reset && (free_count != '0);
   end else begin : g_admit_port
-    assign admit = fl_init_done && !in_reset && (NEED_W'(fl_count) >= mtu_pages);
+    assign admit = free_init_done && !in_reset && (NEED_W'(free_count) >= mtu_pages);
   end
 
-  assign page_needed = rx_data && cur_admitted_q && !cur_trunc_q &&
-      (cur_word_q[PAGE_OFFSET_W-1:0] == '0);
-  assign page_missing = page_needed && (fl_count == '0);
-  assign data_write = rx_data && cur_admitted_q && !cur_trunc_q && !page_missing;
-  assign fl_pop = (rx_header && admit) || (page_needed && !page_missing);
+  assign page_needed = rx_data && current_admitted_q && !current_truncated_q &&
+      (current_word_q[PAGE_OFFSET_W-1:0] == '0);
+  assign page_missing = page_needed && (free_count == '0);
+  assign data_write = rx_data && current_admitted_q && !current_truncated_q && !page_missing;
+  assign free_pop = (rx_header && admit) || (page_needed && !page_missing);
 
   // Fast-path request
   logic fwd_first;
@@ -175,10 +175,10 @@ module tg_ibm_writer
   logic [NUM_XPORTS-1:0] class_busy_map;
   logic [NUM_XPORTS-1:0] fast_map;
 
-  assign fwd_first = fwd.valid && cur_active_q && !cur_first_seen_q;
-  assign fwd_final = fwd.valid && fwd.final_dec && cur_active_q && !cur_final_known_q;
-  assign speed_match_map = (cur_speed_q == SPEED_25G) ? egress_fast_map : ~egress_fast_map;
-  assign class_busy_map = fwd.mc_class ? mcq_mc_map : (voq_busy_map | mcq_uc_map);
+  assign fwd_first = fwd.valid && current_active_q && !current_first_seen_q;
+  assign fwd_final = fwd.valid && fwd.final_dec && current_active_q && !current_final_known_q;
+  assign speed_match_map = (current_speed_q == SPEED_25G) ? egress_fast_map : ~egress_fast_map;
+  assign class_busy_map = fwd.mc_class ? mc_queue_mc_map : (voq_busy_map | mc_queue_uc_map);
   assign fast_map = fwd.port_map & ~CPU_BIT & speed_match_map & egress_enable_map & ~class_busy_map;
   assign fast_ok = !IS_CPU && fwd_first && !fwd.drop && bypass_collecting && stream_free &&
       !in_reset && (fast_map != '0);
@@ -188,7 +188,7 @@ module tg_ibm_writer
     ibm_arb_fast_req.valid = fast_ok;
     ibm_arb_fast_req.mc_class = fwd.mc_class;
     ibm_arb_fast_req.port_map = fast_ok ? fast_map : '0;
-    ibm_arb_fast_req.sof_cycle = cur_sof_cycle_q;
+    ibm_arb_fast_req.sof_cycle = current_sof_cycle_q;
   end
 
   assign bypass_req = fast_ok;
@@ -196,8 +196,8 @@ module tg_ibm_writer
   always_comb begin
     bypass_meta = '0;
     bypass_meta.cut = 1'b1;
-    bypass_meta.src_speed = cur_speed_q;
-    bypass_meta.sof_cycle = cur_sof_cycle_q;
+    bypass_meta.src_speed = current_speed_q;
+    bypass_meta.sof_cycle = current_sof_cycle_q;
     bypass_meta.prefill_words = '0;
     bypass_meta.untag_map = fwd.untag_map;
     bypass_meta.cpu_reason = fwd.cpu_reason;
@@ -213,7 +213,7 @@ module tg_ibm_writer
   tg_fwd_t final_fwd;
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_XPORTS-1:0] launched_map;
-  logic enq_fire;
+  logic enqueue_fire;
   logic [NUM_XPORTS-1:0] live_map;
   logic [NUM_XPORTS-1:0] queued_map;
   logic [NUM_XPORTS-1:0] rest_map;
@@ -225,18 +225,18 @@ module tg_ibm_writer
   logic to_mc;
   logic [PORT_W-1:0] rest_port;
 
-  assign final_now = cur_final_known_q || fwd_final;
-  assign final_fwd = cur_final_known_q ? cur_final_q : fwd;
-  assign launched_map = !cur_fast_pending_q ? cur_launched_q :
+  assign final_now = current_final_known_q || fwd_final;
+  assign final_fwd = current_final_known_q ? current_final_q : fwd;
+  assign launched_map = !current_fast_pending_q ? current_launched_q :
       (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
-  assign enq_fire = cur_active_q && final_now && !cur_enq_done_q && !(fwd_first && fast_ok);
+  assign enqueue_fire = current_active_q && final_now && !current_enqueue_done_q && !(fwd_first && fast_ok);
   assign live_map = final_fwd.drop ? '0 : final_fwd.port_map;
   assign queued_map = in_reset ? '0 : (live_map & ~launched_map);
   assign cpu_copy = queued_map[CPU_PORT];
   assign rest_map = queued_map & ~CPU_BIT;
   assign rest_minus_one = rest_map - NUM_XPORTS'(1);
   assign rest_single = (rest_map != '0) && ((rest_map & rest_minus_one) == '0);
-  assign rest_divert = (rest_map & mcq_uc_map) != '0;
+  assign rest_divert = (rest_map & mc_queue_uc_map) != '0;
   assign to_voq = rest_single && !final_fwd.mc_class && !rest_divert;
   assign to_mc = (rest_map != '0) && !to_voq;
 
@@ -250,35 +250,35 @@ module tg_ibm_writer
   end
 
   always_comb begin
-    enq = '0;
-    enq.valid = enq_fire && cur_admitted_q && ((cpu_copy && !cpu_over) || (rest_map != '0));
-    enq.frame = cur_frame_q;
-    enq.mc_class = final_fwd.mc_class;
-    enq.cpu = cpu_copy && !cpu_over;
-    enq.voq = to_voq;
-    enq.voq_port = rest_port;
-    enq.mc = to_mc;
-    enq.mc_map = rest_map;
+    enqueue = '0;
+    enqueue.valid = enqueue_fire && current_admitted_q && ((cpu_copy && !cpu_over) || (rest_map != '0));
+    enqueue.frame = current_frame_q;
+    enqueue.mc_class = final_fwd.mc_class;
+    enqueue.cpu = cpu_copy && !cpu_over;
+    enqueue.voq = to_voq;
+    enqueue.voq_port = rest_port;
+    enqueue.mc = to_mc;
+    enqueue.mc_map = rest_map;
   end
 
-  assign bypass_decide = enq_fire;
+  assign bypass_decide = enqueue_fire;
   assign bypass_stomp = launched_map & ~live_map;
 
-  assign drop_vlan = enq_fire && final_fwd.drop;
-  assign drop_admission = enq_fire && !cur_admitted_q && (queued_map != '0);
-  assign drop_cpu_limit = enq_fire && cur_admitted_q && cpu_copy && cpu_over;
-  assign decision_stomp_map = (enq_fire && cur_first_early_q) ? bypass_stomp : '0;
+  assign drop_vlan = enqueue_fire && final_fwd.drop;
+  assign drop_admission = enqueue_fire && !current_admitted_q && (queued_map != '0);
+  assign drop_cpu_limit = enqueue_fire && current_admitted_q && cpu_copy && cpu_over;
+  assign decision_stomp_map = (enqueue_fire && current_first_early_q) ? bypass_stomp : '0;
 
   // Writer reference release
   logic release_fire;
   logic eop_commit_now;
 
-  assign eop_commit_now = wc_valid_q && wc_eop_q;
-  assign release_fire = cur_active_q && cur_admitted_q && (cur_enq_done_q || enq_fire) &&
-      !cur_released_q && (cur_eop_committed_q || eop_commit_now);
-  assign release_evt.valid = release_fire;
-  assign release_evt.frame = cur_frame_q;
-  assign cur_frame = cur_frame_q;
+  assign eop_commit_now = commit_valid_q && commit_eop_q;
+  assign release_fire = current_active_q && current_admitted_q && (current_enqueue_done_q || enqueue_fire) &&
+      !current_released_q && (current_eop_committed_q || eop_commit_now);
+  assign release_event.valid = release_fire;
+  assign release_event.frame = current_frame_q;
+  assign current_frame = current_frame_q;
 
   // Free pages behind the writer while no copy needs the frame. The first
   // page stays until the end because it names the frame's descriptor.
@@ -288,49 +288,49 @@ module tg_ibm_writer
   logic walk_started_next;
   logic [PAGE_W-1:0] walk_page_next;
 
-  assign committed_page = frame_state[cur_frame_q].last;
-  assign walk_track = cur_active_q && cur_admitted_q && cur_sof_committed_q && !cur_released_q;
-  assign walk_free = walk_track && walk_started_q && cur_enq_done_q && cur_refs_one &&
+  assign committed_page = frame_state[current_frame_q].last;
+  assign walk_track = current_active_q && current_admitted_q && current_sof_committed_q && !current_released_q;
+  assign walk_free = walk_track && walk_started_q && current_enqueue_done_q && current_refs_one &&
       (walk_page_q != committed_page);
 
   always_comb begin
     walk_started_next = walk_started_q;
     walk_page_next = walk_page_q;
-    if (walk_track && !walk_started_q && (committed_page != cur_frame_q)) begin
+    if (walk_track && !walk_started_q && (committed_page != current_frame_q)) begin
       walk_started_next = 1'b1;
-      walk_page_next = page_link[cur_frame_q];
+      walk_page_next = page_link[current_frame_q];
     end else if (walk_free) begin
       walk_page_next = page_link[walk_page_q];
     end
   end
 
-  assign fl_push = walk_free;
-  assign fl_push_page = walk_page_q;
+  assign free_push = walk_free;
+  assign free_push_page = walk_page_q;
 
   // Frame and decision state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_active_q <= 1'b0;
-      cur_admitted_q <= 1'b0;
-      cur_frame_q <= '0;
-      cur_page_q <= '0;
-      cur_word_q <= '0;
-      cur_pages_q <= '0;
-      cur_eop_seen_q <= 1'b0;
-      cur_trunc_q <= 1'b0;
-      cur_speed_q <= SPEED_10G;
-      cur_sof_cycle_q <= '0;
-      cur_mtu_words_q <= '0;
-      cur_sof_committed_q <= 1'b0;
-      cur_eop_committed_q <= 1'b0;
-      cur_released_q <= 1'b0;
-      cur_first_seen_q <= 1'b0;
-      cur_first_early_q <= 1'b0;
-      cur_fast_pending_q <= 1'b0;
-      cur_launched_q <= '0;
-      cur_final_known_q <= 1'b0;
-      cur_final_q <= '0;
-      cur_enq_done_q <= 1'b0;
+      current_active_q <= 1'b0;
+      current_admitted_q <= 1'b0;
+      current_frame_q <= '0;
+      current_page_q <= '0;
+      current_word_q <= '0;
+      current_pages_q <= '0;
+      current_eop_seen_q <= 1'b0;
+      current_truncated_q <= 1'b0;
+      current_speed_q <= SPEED_10G;
+      current_sof_cycle_q <= '0;
+      current_mtu_words_q <= '0;
+      current_sof_committed_q <= 1'b0;
+      current_eop_committed_q <= 1'b0;
+      current_released_q <= 1'b0;
+      current_first_seen_q <= 1'b0;
+      current_first_early_q <= 1'b0;
+      current_fast_pending_q <= 1'b0;
+      current_launched_q <= '0;
+      current_final_known_q <= 1'b0;
+      current_final_q <= '0;
+      current_enqueue_done_q <= 1'b0;
       walk_started_q <= 1'b0;
       walk_page_q <= '0;
     end else begin
@@ -339,69 +339,69 @@ module tg_ibm_writer
 
       if (rx_data) begin
         if (page_missing) begin
-          cur_trunc_q <= 1'b1;
+          current_truncated_q <= 1'b1;
         end else if (data_write) begin
-          cur_word_q <= cur_word_q + WORD_CNT_W'(1);
+          current_word_q <= current_word_q + WORD_CNT_W'(1);
           if (page_needed) begin
-            cur_page_q  <= fl_head_page;
-            cur_pages_q <= cur_pages_q + PAGE_CNT_W'(1);
+            current_page_q  <= free_head_page;
+            current_pages_q <= current_pages_q + PAGE_CNT_W'(1);
           end
         end
         if (rx_beat.eop) begin
-          cur_eop_seen_q <= 1'b1;
+          current_eop_seen_q <= 1'b1;
         end
       end
 
-      if (wc_valid_q && wc_sof_q) begin
-        cur_sof_committed_q <= 1'b1;
+      if (commit_valid_q && commit_sof_q) begin
+        current_sof_committed_q <= 1'b1;
       end
       if (eop_commit_now) begin
-        cur_eop_committed_q <= 1'b1;
+        current_eop_committed_q <= 1'b1;
       end
       if (release_fire) begin
-        cur_released_q <= 1'b1;
+        current_released_q <= 1'b1;
       end
 
       if (fwd_first) begin
-        cur_first_seen_q   <= 1'b1;
-        cur_first_early_q  <= !fwd.final_dec;
-        cur_fast_pending_q <= fast_ok;
+        current_first_seen_q   <= 1'b1;
+        current_first_early_q  <= !fwd.final_dec;
+        current_fast_pending_q <= fast_ok;
       end
-      if (cur_fast_pending_q) begin
-        cur_fast_pending_q <= 1'b0;
-        cur_launched_q <= (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
+      if (current_fast_pending_q) begin
+        current_fast_pending_q <= 1'b0;
+        current_launched_q <= (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
       end
       if (fwd_final) begin
-        cur_final_known_q <= 1'b1;
-        cur_final_q <= fwd;
+        current_final_known_q <= 1'b1;
+        current_final_q <= fwd;
       end
-      if (enq_fire) begin
-        cur_enq_done_q <= 1'b1;
+      if (enqueue_fire) begin
+        current_enqueue_done_q <= 1'b1;
       end
 
       // Next frame on header
       if (rx_header) begin
-        cur_active_q <= 1'b1;
-        cur_admitted_q <= admit;
-        cur_frame_q <= fl_head_page;
-        cur_page_q <= fl_head_page;
-        cur_word_q <= WORD_CNT_W'(1);
-        cur_pages_q <= PAGE_CNT_W'(1);
-        cur_eop_seen_q <= 1'b0;
-        cur_trunc_q <= 1'b0;
-        cur_speed_q <= cfg.speed;
-        cur_sof_cycle_q <= rx_sof_cycle;
-        cur_mtu_words_q <= mtu_words;
-        cur_sof_committed_q <= 1'b0;
-        cur_eop_committed_q <= 1'b0;
-        cur_released_q <= 1'b0;
-        cur_first_seen_q <= 1'b0;
-        cur_first_early_q <= 1'b0;
-        cur_fast_pending_q <= 1'b0;
-        cur_launched_q <= '0;
-        cur_final_known_q <= 1'b0;
-        cur_final_q <= '0;
-        cur_enq_done_q <= 1'b0;
+        current_active_q <= 1'b1;
+        current_admitted_q <= admit;
+        current_frame_q <= free_head_page;
+        current_page_q <= free_head_page;
+        current_word_q <= WORD_CNT_W'(1);
+        current_pages_q <= PAGE_CNT_W'(1);
+        current_eop_seen_q <= 1'b0;
+        current_truncated_q <= 1'b0;
+        current_speed_q <= cfg.speed;
+        current_sof_cycle_q <= rx_sof_cycle;
+        current_mtu_words_q <= mtu_words;
+        current_sof_committed_q <= 1'b0;
+        current_eop_committed_q <= 1'b0;
+        current_released_q <= 1'b0;
+        current_first_seen_q <= 1'b0;
+        current_first_early_q <= 1'b0;
+        current_fast_pending_q <= 1'b0;
+        current_launched_q <= '0;
+        current_final_known_q <= 1'b0;
+        current_final_q <= '0;
+        current_enqueue_done_q <= 1'b0;
         walk_started_q <= 1'b0;
       end
     end
@@ -410,62 +410,67 @@ module tg_ibm_writer
   // Buffer and frame table writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wc_valid_q <= 1'b0;
-      wc_write_q <= 1'b0;
-      wc_sof_q <= 1'b0;
-      wc_eop_q <= 1'b0;
-      wc_err_q <= 1'b0;
-      wc_link_q <= 1'b0;
-      wc_link_from_q <= '0;
-      wc_frame_q <= '0;
-      wc_page_q <= '0;
-      wc_offset_q <= '0;
-      wc_words_q <= '0;
-      wc_pages_q <= '0;
-      wc_nbytes_q <= '0;
-      wc_speed_q <= SPEED_10G;
-      wc_cut_ok_q <= 1'b0;
+      commit_valid_q <= 1'b0;
+      commit_write_q <= 1'b0;
+      commit_sof_q <= 1'b0;
+      commit_eop_q <= 1'b0;
+      commit_err_q <= 1'b0;
+      commit_link_q <= 1'b0;
+      commit_link_from_q <= '0;
+      commit_frame_q <= '0;
+      commit_page_q <= '0;
+      commit_offset_q <= '0;
+      commit_words_q <= '0;
+      commit_pages_q <= '0;
+      commit_nbytes_q <= '0;
+      commit_speed_q <= SPEED_10G;
+      commit_cut_ok_q <= 1'b0;
     end else begin
-      wc_valid_q <= (rx_header && admit) || (rx_data && cur_admitted_q);
-      wc_write_q <= (rx_header && admit) || data_write;
-      wc_sof_q <= rx_header;
-      wc_eop_q <= rx_data && rx_beat.eop;
-      wc_err_q <= rx_beat.err || cur_trunc_q || page_missing;
-      wc_link_q <= data_write && page_needed;
-      wc_link_from_q <= cur_page_q;
-      wc_nbytes_q <= (cur_trunc_q || page_missing) ? NBYTES_W'(LANES) : rx_beat.nbytes;
-      if (rx_header) begin
-        wc_frame_q  <= fl_head_page;
-        wc_page_q   <= fl_head_page;
-        wc_offset_q <= '0;
-        wc_words_q  <= WORD_CNT_W'(1);
-        wc_pages_q  <= PAGE_CNT_W'(1);
-        wc_speed_q  <= cfg.speed;
-        wc_cut_ok_q <= cfg.cut_through && !IS_CPU;
-      end else begin
-        wc_frame_q  <= cur_frame_q;
-        wc_page_q   <= (page_needed && !page_missing) ? fl_head_page : cur_page_q;
-        wc_offset_q <= cur_word_q[PAGE_OFFSET_W-1:0];
-        wc_words_q  <= data_write ? cur_word_q + WORD_CNT_W'(1) : cur_word_q;
-        wc_pages_q  <= (data_write && page_needed) ? cur_pages_q + PAGE_CNT_W'(1) : cur_pages_q;
+      commit_valid_q <= (rx_header && admit) || (rx_data && current_admitted_q);
+      commit_write_q <= (rx_header && admit) || data_write;
+      commit_sof_q   <= rx_header;
+      commit_eop_q   <= rx_data && rx_beat.eop;
+      commit_link_q  <= data_write && page_needed;
+
+      // Word facts, read only with the valid bit they come with
+      if (rx_beat_valid) begin
+        commit_err_q <= rx_beat.err || current_truncated_q || page_missing;
+        commit_link_from_q <= current_page_q;
+        commit_nbytes_q <= (current_truncated_q || page_missing) ? NBYTES_W'(LANES) : rx_beat.nbytes;
+        if (rx_header) begin
+          commit_frame_q  <= free_head_page;
+          commit_page_q   <= free_head_page;
+          commit_offset_q <= '0;
+          commit_words_q  <= WORD_CNT_W'(1);
+          commit_pages_q  <= PAGE_CNT_W'(1);
+          commit_speed_q  <= cfg.speed;
+          commit_cut_ok_q <= cfg.cut_through && !IS_CPU;
+        end else begin
+          commit_frame_q <= current_frame_q;
+          commit_page_q <= (page_needed && !page_missing) ? free_head_page : current_page_q;
+          commit_offset_q <= current_word_q[PAGE_OFFSET_W-1:0];
+          commit_words_q <= data_write ? current_word_q + WORD_CNT_W'(1) : current_word_q;
+          commit_pages_q <= (data_write && page_needed) ? current_pages_q + PAGE_CNT_W'(1) :
+              current_pages_q;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (rx_beat_valid) begin
-      wc_data_q <= rx_beat.data;
+      commit_data_q <= rx_beat.data;
     end
   end
 
-  assign bank_wr_valid = wc_valid_q && wc_write_q;
-  assign bank_wr_addr = {wc_page_q, wc_offset_q};
-  assign bank_wr_data = wc_data_q;
+  assign bank_write_valid  = commit_valid_q && commit_write_q;
+  assign bank_write_addr   = {commit_page_q, commit_offset_q};
+  assign bank_write_data   = commit_data_q;
 
-  assign sof_evt.valid = wc_valid_q && wc_sof_q;
-  assign sof_evt.frame = wc_frame_q;
-  assign alloc_evt.valid = wc_valid_q && wc_write_q && (wc_sof_q || wc_link_q);
-  assign alloc_evt.frame = wc_frame_q;
+  assign sof_event.valid   = commit_valid_q && commit_sof_q;
+  assign sof_event.frame   = commit_frame_q;
+  assign alloc_event.valid = commit_valid_q && commit_write_q && (commit_sof_q || commit_link_q);
+  assign alloc_event.frame = commit_frame_q;
 
   // Frame table
   always_ff @(posedge clk or negedge rst_n) begin
@@ -474,49 +479,49 @@ module tg_ibm_writer
         frame_state[frame] <= '0;
       end
     end else begin
-      if (wc_valid_q) begin
-        frame_state[wc_frame_q].words <= wc_words_q;
-        frame_state[wc_frame_q].pages <= wc_pages_q;
-        frame_state[wc_frame_q].last  <= wc_page_q;
-        if (wc_sof_q) begin
-          frame_state[wc_frame_q].complete <= 1'b0;
-          frame_state[wc_frame_q].bad <= 1'b0;
-          frame_state[wc_frame_q].nbytes <= NBYTES_W'(LANES);
+      if (commit_valid_q) begin
+        frame_state[commit_frame_q].words <= commit_words_q;
+        frame_state[commit_frame_q].pages <= commit_pages_q;
+        frame_state[commit_frame_q].last  <= commit_page_q;
+        if (commit_sof_q) begin
+          frame_state[commit_frame_q].complete <= 1'b0;
+          frame_state[commit_frame_q].bad <= 1'b0;
+          frame_state[commit_frame_q].nbytes <= NBYTES_W'(LANES);
         end
-        if (wc_eop_q) begin
-          frame_state[wc_frame_q].complete <= 1'b1;
-          frame_state[wc_frame_q].bad <= wc_err_q;
-          frame_state[wc_frame_q].nbytes <= wc_nbytes_q;
+        if (commit_eop_q) begin
+          frame_state[commit_frame_q].complete <= 1'b1;
+          frame_state[commit_frame_q].bad <= commit_err_q;
+          frame_state[commit_frame_q].nbytes <= commit_nbytes_q;
         end
       end
       if (release_fire) begin
-        frame_state[cur_frame_q].partial <= walk_started_next;
-        frame_state[cur_frame_q].free_start <= walk_page_next;
+        frame_state[current_frame_q].partial <= walk_started_next;
+        frame_state[current_frame_q].free_start <= walk_page_next;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wc_valid_q && wc_write_q && wc_link_q) begin
-      page_link[wc_link_from_q] <= wc_page_q;
+    if (commit_valid_q && commit_write_q && commit_link_q) begin
+      page_link[commit_link_from_q] <= commit_page_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wc_valid_q && wc_sof_q) begin
-      frame_meta[wc_frame_q].speed  <= wc_speed_q;
-      frame_meta[wc_frame_q].cut_ok <= wc_cut_ok_q;
+    if (commit_valid_q && commit_sof_q) begin
+      frame_meta[commit_frame_q].speed  <= commit_speed_q;
+      frame_meta[commit_frame_q].cut_ok <= commit_cut_ok_q;
     end
   end
 
   // Read facts go into the RAM once, when the frame is queued
-  assign info_write = enq_fire && cur_admitted_q;
-  assign info_write_frame = cur_frame_q;
+  assign info_write = enqueue_fire && current_admitted_q;
+  assign info_write_frame = current_frame_q;
   always_comb begin
     info_write_data = '0;
-    info_write_data.speed = cur_speed_q;
-    info_write_data.mtu_words = cur_mtu_words_q;
-    info_write_data.sof_cycle = cur_sof_cycle_q;
+    info_write_data.speed = current_speed_q;
+    info_write_data.mtu_words = current_mtu_words_q;
+    info_write_data.sof_cycle = current_sof_cycle_q;
     info_write_data.untag_map = final_fwd.untag_map;
     info_write_data.cpu_reason = final_fwd.cpu_reason;
     info_write_data.vid = final_fwd.vid;
