@@ -431,7 +431,12 @@ it is a member (as it is of the default VLAN 1). The bits ``bcast_cpu``,
 like every copy of step 3 it is kept only when the CPU is a member of the VLAN.
 Either way the CPU copy takes the CPU VOQ
 of its ingress and is limited by ``CPU_PAGE_LIMIT``, so a CPU that stops
-reading never holds up the other queues.
+reading never holds up the other queues. The CPU queue can hold up to
+``CPU_PAGE_LIMIT`` - 1 pages plus those of the copy that reaches the limit. It
+alone never takes the room that admission needs as long as that sum, plus the
+pages reserved for a frame of the ingress MTU, is at most 64. With 1,518-byte
+frames and MTU that is true of every limit up to 53. With MTU 9,216 (37 pages)
+and CPU copies of three pages, the limit must be 25 or less.
 The fields used are parsed from the first 48 bytes of the frame. A field that
 lies further in (an IPv4 header with options pushing the UDP header past byte
 47, for instance) is not seen, and the frame is treated as if that field were
@@ -815,8 +820,8 @@ All registers are 32 bits wide. Reset values are given in parentheses.
    * - 0x000C
      - ``CPU_PAGE_LIMIT``
      - RW
-     - ``[6:0]`` pages that the CPU queue of each ingress may hold before CPU
-       copies are dropped (32)
+     - ``[6:0]`` a CPU copy is dropped at enqueue while the CPU queue of its
+       ingress holds this many pages or more (32)
    * - 0x0010
      - ``AGING_PERIOD``
      - RW

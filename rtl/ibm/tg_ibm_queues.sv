@@ -469,7 +469,7 @@ module tg_ibm_queues
     end
   end
 
-  assign cpu_over = cpu_pages_q > global_cfg.cpu_page_limit;
+  assign cpu_over = cpu_pages_q >= global_cfg.cpu_page_limit;
 
   // Frame references
   logic [PAGES-1:0] refs_zero_next;

@@ -581,7 +581,7 @@ module tb_ibm_port #(
     logic [NUM_XPORTS-1:0] queued;
     queued = frame.queued_map();
     if (cpu_limit_phase && frame.admitted && queued[CPU_PORT]) begin
-      if (cpu_queue_pages > int'(global_cfg.cpu_page_limit)) begin
+      if (cpu_queue_pages >= int'(global_cfg.cpu_page_limit)) begin
         frame.cpu_limit_drop = 1'b1;
       end else begin
         cpu_queue_pages += frame.pages();
