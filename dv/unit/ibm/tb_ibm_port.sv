@@ -987,6 +987,74 @@ module tb_ibm_port #(
     end
   endtask
 
+  // Copies queued for an egress before a short stop stay counted after its
+  // restart and hold its busy bit until the last one is dropped. The egress
+  // is held back by the arbiter so that its unicast copies wait in the VOQ,
+  // and its multicast copies wait behind a head held by another egress.
+  task automatic phase_stale_busy(input int unicast_count, input int multicast_count);
+    localparam int STOPPED = 5;
+    localparam int HOLDER = 6;
+    int restart;
+    int held_cycles;
+    setup_phase("stale_busy", 1'b1, 1'b1, 1518);
+    begin_counts();
+    fast_refuse = 1'b1;
+    paused_map[STOPPED] = 1'b1;
+    paused_map[HOLDER] = 1'b1;
+    for (int index = 0; index < multicast_count; index++) begin
+      void'(new_frame(
+          rnd_range(
+              64, 600
+          ),
+          (NUM_XPORTS'(1) << STOPPED) | (NUM_XPORTS'(1) << HOLDER),
+          1'b1,
+          1'b0,
+          1'b0
+      ));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    for (int index = 0; index < unicast_count; index++) begin
+      void'(new_frame(rnd_range(64, 600), NUM_XPORTS'(1) << STOPPED, 1'b0, 1'b0, 1'b0));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    while (tx_queue.size() != 0 || tx_frame != null || final_pending) begin
+      @(posedge clk);
+    end
+    wait_cycles(50);
+    check(ibm_busy_map == '0, "busy map set before any stop");
+
+    // A three-cycle stop leaves most copies still queued
+    disable_until[STOPPED] = cycle + 3;
+    disable_last_end[STOPPED] = disable_until[STOPPED];
+    disable_ends[STOPPED].push_back(disable_until[STOPPED]);
+    restart = disable_until[STOPPED];
+    paused_map[STOPPED] = 1'b0;
+    while (cycle < restart + 3) begin
+      @(posedge clk);
+    end
+    check(ibm_busy_map[STOPPED], "busy clear after a short stop with copies queued");
+
+    // The multicast copies stay counted while their head waits for the holder
+    held_cycles = 0;
+    repeat (100) begin
+      @(posedge clk);
+      held_cycles += int'(ibm_busy_map[STOPPED]);
+    end
+    check(held_cycles == 100, $sformatf(
+          "busy held for %0d of 100 cycles behind a held multicast head", held_cycles));
+    paused_map[HOLDER] = 1'b0;
+    end_phase();
+    for (int index = checked_frames; index < frames.size(); index++) begin
+      check(!frames[index].delivered[STOPPED], $sformatf(
+            "frame %0d queued before the stop reached the stopped egress", index));
+    end
+    check(count_drop_disabled - base_disabled == unicast_count + multicast_count, $sformatf(
+          "%0d copies dropped for the stop, expected %0d",
+          count_drop_disabled - base_disabled,
+          unicast_count + multicast_count
+          ));
+  endtask
+
   task automatic phase_cpu_limit(input int count);
     setup_phase("cpu_limit", 1'b1, 1'b1, 1518);
     begin_counts();
@@ -1094,6 +1162,7 @@ module tb_ibm_port #(
       phase_jumbo_bypass(8);
       phase_late_result(40);
       phase_cpu_limit(20);
+      phase_stale_busy(10, 6);
       phase_random("resets_25g", 1'b1, 1'b1, 500, 1'b1, 60);
       phase_random("resets_10g", 1'b0, 1'b1, 300, 1'b1, 20);
       phase_random("resets_congested_25g", 1'b1, 1'b1, 300, 1'b1, 5);
