@@ -11,6 +11,7 @@ rtl/chk/tg_egress_fifo_chk.sv
 rtl/chk/tg_egress_ptp_chk.sv
 rtl/chk/tg_framer_chk.sv
 rtl/chk/tg_ibm_chk.sv
+rtl/chk/tg_ibm_queues_chk.sv
 rtl/chk/tg_lookup_chk.sv
 rtl/chk/tg_lookup_copy_chk.sv
 rtl/chk/tg_lookup_engine_chk.sv
