@@ -110,6 +110,9 @@ module tb_ibm_port #(
   logic [NUM_XPORTS-1:0] paused_map;
   bit cpu_limit_phase;
   int cpu_queue_pages;
+  bit check_drain;
+  int drain_checked;
+  int drain_underruns;
 
   // Frames
   tb_ibm_frame frames[$];
@@ -136,6 +139,7 @@ module tb_ibm_port #(
   logic [STREAMS-1:0] stream_busy;
   logic [STREAMS-1:0] stream_bypass;
   logic [NUM_XPORTS-1:0] stream_map[STREAMS];
+  int stream_rate[STREAMS];
   logic [NUM_XPORTS-1:0] egress_busy;
   tg_grant_t grant_next;
   tg_beat_t stream_beats[STREAMS][$];
@@ -189,6 +193,44 @@ module tb_ibm_port #(
       prefill = EGRESS_PREFILL_WORDS;
     end
     return prefill;
+  endfunction
+
+  // The egress of a copy read from the buffer starts it once the prefill or
+  // the end has arrived and then takes a word every 16 byte times of its line,
+  // after the 8-byte preamble. No word may be needed before it arrives.
+  function automatic void check_drain_copy(input tb_ibm_frame frame, input int port,
+                                           input int stream);
+    real bytes_per_cycle;
+    int  words;
+    int  launch_index;
+    int  launch_cycle;
+    int  needed;
+    bytes_per_cycle = egress_fast_map[port] ? 25.0e9 / 8 / 322.265625e6 : 10.0e9 / 8 / 322.265625e6;
+    words = stream_cycles[stream].size();
+    launch_index = int'(stream_meta[stream].prefill_words);
+    if (launch_index > words) begin
+      launch_index = words;
+    end
+    launch_cycle = stream_cycles[stream][launch_index-1];
+    for (int index = launch_index; index < words; index++) begin
+      needed = launch_cycle + int'($floor((8 + 16 * (index - 1)) / bytes_per_cycle));
+      if (stream_cycles[stream][index] > needed) begin
+        drain_underruns++;
+        check(1'b0, $sformatf(
+              "frame %0d copy to %0d underruns: word %0d of %0d at %0d, needed at %0d (prefill %0d)",
+              frame.id,
+              port,
+              index,
+              words,
+              stream_cycles[stream][index],
+              needed,
+              launch_index
+              ));
+        return;
+      end
+    end
+    drain_checked++;
+    passed++;
   endfunction
 
   // A delivered copy: contents, flags, meta, timing and order
@@ -292,6 +334,10 @@ module tb_ibm_port #(
               frame.flush_cycle
               ));
       end
+    end
+
+    if (!bypass && check_drain && port != CPU_PORT) begin
+      check_drain_copy(frame, port, stream);
     end
 
     // Header meta
@@ -597,6 +643,8 @@ module tb_ibm_port #(
     int free_stream;
     int choice;
     int candidates[$];
+    int rate;
+    int used_rate;
 
     // Events
     count_drop_vlan += int'(ibm_stat_evt.drop_vlan);
@@ -675,6 +723,7 @@ module tb_ibm_port #(
         decision_frame.launch_cycle = cycle + 1;
         stream_busy[free_stream] = 1'b1;
         stream_bypass[free_stream] = 1'b1;
+        stream_rate[free_stream] = 0;
         stream_grant_cycle[free_stream] = cycle + 1;
         stream_map[free_stream] = subset;
         egress_busy |= subset;
@@ -690,8 +739,6 @@ module tb_ibm_port #(
       end
       if (candidates.size() != 0) begin
         choice = candidates[rnd_range(0, candidates.size()-1)];
-        grant_next.valid = 1'b1;
-        grant_next.stream = STREAM_W'(free_stream);
         if (choice < 0) begin
           subset = '0;
           for (int port = 0; port < NUM_XPORTS; port++) begin
@@ -699,16 +746,31 @@ module tb_ibm_port #(
               subset[port] = 1'b1;
             end
           end
-          grant_next.mc = 1'b1;
         end else begin
           subset = NUM_XPORTS'(1) << choice;
         end
-        grant_next.port_map = subset;
-        stream_busy[free_stream] = 1'b1;
-        stream_bypass[free_stream] = 1'b0;
-        stream_grant_cycle[free_stream] = cycle + 1;
-        stream_map[free_stream] = subset;
-        egress_busy |= subset;
+        // The arbiter's read budget in units of 2.5 Gb/s: 15 in all, 10 for a
+        // stream to a 25G egress, 4 to a 10G egress, none to the CPU
+        rate = ((subset & egress_fast_map & ~CPU_BIT) != '0) ? 10 :
+            ((subset & ~CPU_BIT) != '0) ? 4 : 0;
+        used_rate = 0;
+        for (int index = 0; index < STREAMS; index++) begin
+          if (stream_busy[index]) begin
+            used_rate += stream_rate[index];
+          end
+        end
+        if (used_rate + rate <= 15) begin
+          grant_next.valid = 1'b1;
+          grant_next.stream = STREAM_W'(free_stream);
+          grant_next.mc = choice < 0;
+          grant_next.port_map = subset;
+          stream_busy[free_stream] = 1'b1;
+          stream_bypass[free_stream] = 1'b0;
+          stream_rate[free_stream] = rate;
+          stream_grant_cycle[free_stream] = cycle + 1;
+          stream_map[free_stream] = subset;
+          egress_busy |= subset;
+        end
       end
     end
   endtask
@@ -753,6 +815,7 @@ module tb_ibm_port #(
     paused_map = '0;
     cpu_limit_phase = 1'b0;
     cpu_queue_pages = 0;
+    check_drain = 1'b0;
     global_cfg.cpu_page_limit = 7'd127;
     for (int port = 0; port < NUM_XPORTS; port++) begin
       egress_fast_map[port] = (port != CPU_PORT) && chance(50);
@@ -1055,6 +1118,54 @@ module tb_ibm_port #(
           ));
   endtask
 
+  // Copies read from the buffer while the bypass keeps the crossbar input busy
+  // with short frames. Long frames wait for held egresses, which are released
+  // once a run of 65-byte frames to an idle egress has started, so the reads
+  // share the crossbar input with the bypass and with each other. Every read
+  // copy is checked against the drain of its egress from the prefill on.
+  task automatic phase_prefill_drain(input bit speed25, input int mtu, input int long_count,
+                                     input int short_count);
+    localparam logic [NUM_XPORTS-1:0] HELD = (NUM_XPORTS'(1) << 4) | (NUM_XPORTS'(1) << 5) |
+        (NUM_XPORTS'(1) << 7) | (NUM_XPORTS'(1) << 8);
+    setup_phase($sformatf("prefill_drain_%0dg_mtu_%0d", speed25 ? 25 : 10, mtu), speed25, 1'b1,
+                mtu);
+    begin_counts();
+    pace_line_rate = 1'b1;
+    percent_room = 100;
+    percent_grant = 100;
+    percent_fast_keep = 100;
+    check_drain = 1'b1;
+    drain_checked = 0;
+    drain_underruns = 0;
+    egress_fast_map[3] = speed25;
+    egress_fast_map[4] = 1'b1;
+    egress_fast_map[5] = 1'b1;
+    egress_fast_map[7] = 1'b0;
+    egress_fast_map[8] = 1'b0;
+    paused_map = HELD;
+    for (int index = 0; index < long_count; index++) begin
+      int egress;
+      egress = index % 4;
+      egress = egress + (egress < 2 ? 4 : 5);
+      void'(new_frame(rnd_range(mtu / 2, mtu), NUM_XPORTS'(1) << egress, 1'b0, 1'b0, 1'b0));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    for (int index = 0; index < short_count; index++) begin
+      void'(new_frame(65, NUM_XPORTS'(1) << 3, 1'b0, 1'b0, 1'b0));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    while (tx_queue.size() > short_count - 4) begin
+      @(posedge clk);
+    end
+    paused_map = '0;
+    end_phase();
+    check_drain = 1'b0;
+    $display("tb_ibm: port %0d phase %s: %0d read copies drained, %0d underruns", DUT_PORT,
+             phase_name, drain_checked, drain_underruns);
+    check(drain_checked == long_count, $sformatf(
+          "%0d read copies checked for the drain, expected %0d", drain_checked, long_count));
+  endtask
+
   task automatic phase_cpu_limit(input int count);
     setup_phase("cpu_limit", 1'b1, 1'b1, 1518);
     begin_counts();
@@ -1133,6 +1244,7 @@ module tb_ibm_port #(
       last_id[port][1] = -1;
     end
     for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_rate[stream]  = 0;
       stream_map[stream]   = '0;
       stream_stomp[stream] = '0;
       stream_meta[stream]  = '0;
@@ -1163,6 +1275,10 @@ module tb_ibm_port #(
       phase_late_result(40);
       phase_cpu_limit(20);
       phase_stale_busy(10, 6);
+      phase_prefill_drain(1'b1, 1518, 8, 400);
+      phase_prefill_drain(1'b1, 4000, 3, 500);
+      phase_prefill_drain(1'b0, 1518, 8, 200);
+      phase_prefill_drain(1'b0, 4000, 3, 250);
       phase_random("resets_25g", 1'b1, 1'b1, 500, 1'b1, 60);
       phase_random("resets_10g", 1'b0, 1'b1, 300, 1'b1, 20);
       phase_random("resets_congested_25g", 1'b1, 1'b1, 300, 1'b1, 5);
