@@ -283,8 +283,8 @@ queue, as lists of frames. The multicast descriptor holds the residual port
 map and the number of copies still outstanding. The CPU copy of any frame
 always goes to the CPU queue and never into a multicast residual map, so a CPU
 that stops reading holds up nothing but its own queue. CPU copies are dropped
-at enqueue while the ingress's CPU queue holds more pages than
-``CPU_PAGE_LIMIT``.
+at enqueue while the ingress's CPU queue holds ``CPU_PAGE_LIMIT`` pages or
+more.
 
 Order per ingress, egress and class follows from the queues being FIFOs and
 from three rules. The fast path to an egress needs zero queued copies of the
