@@ -315,7 +315,8 @@ module tg_ibm_queues
   logic link_other;
   logic [QUEUE_W-1:0] link_other_queue;
   assign link_other_queue = enqueue.mc ? QUEUE_W'(MC_QUEUE) : QUEUE_W'(enqueue.voq_port);
-  assign link_other = enqueue.valid && (enqueue.mc || enqueue.voq) && queue_valid_q[link_other_queue] &&
+  assign link_other = enqueue.valid && (enqueue.mc || enqueue.voq) &&
+      queue_valid_q[link_other_queue] &&
       !(queue_pop[link_other_queue] &&
         (queue_head_q[link_other_queue] == queue_tail_q[link_other_queue]));
 
@@ -366,10 +367,10 @@ module tg_ibm_queues
         logic sub;
         add = enqueue.valid && enqueue.mc && enqueue.mc_map[port];
         sub = mc_leave_map[port];
-        mc_queue_uc_count_q[port] <= mc_queue_uc_count_q[port] + PAGE_CNT_W'(add && !enqueue.mc_class) -
-            PAGE_CNT_W'(sub && !mc_class_q[mc_head]);
-        mc_queue_mc_count_q[port] <= mc_queue_mc_count_q[port] + PAGE_CNT_W'(add && enqueue.mc_class) -
-            PAGE_CNT_W'(sub && mc_class_q[mc_head]);
+        mc_queue_uc_count_q[port] <= mc_queue_uc_count_q[port] +
+            PAGE_CNT_W'(add && !enqueue.mc_class) - PAGE_CNT_W'(sub && !mc_class_q[mc_head]);
+        mc_queue_mc_count_q[port] <= mc_queue_mc_count_q[port] +
+            PAGE_CNT_W'(add && enqueue.mc_class) - PAGE_CNT_W'(sub && mc_class_q[mc_head]);
       end
     end
   end
@@ -403,8 +404,8 @@ module tg_ibm_queues
             PAGE_CNT_W'(queue_pop[port]);
         mc_add = enqueue.valid && enqueue.mc && enqueue.mc_map[port];
         mc_sub = mc_leave_map[port];
-        mc_count_next = mc_queue_uc_count_q[port] + mc_queue_mc_count_q[port] + PAGE_CNT_W'(mc_add) -
-            PAGE_CNT_W'(mc_sub);
+        mc_count_next = mc_queue_uc_count_q[port] + mc_queue_mc_count_q[port] +
+            PAGE_CNT_W'(mc_add) - PAGE_CNT_W'(mc_sub);
         voq_count_q[port] <= voq_count_next;
         if (!egress_enable_map[port]) begin
           stale_voq_count_q[port] <= voq_count_next;

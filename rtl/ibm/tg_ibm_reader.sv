@@ -129,7 +129,8 @@ module tg_ibm_reader
       logic [PREFETCH_COUNT_W:0] used;
       state = frame_state[stream_frame_q[stream]];
       word = stream_word_q[stream];
-      used = (PREFETCH_COUNT_W + 1)'(fifo_count[stream]) + (PREFETCH_COUNT_W + 1)'(fifo_push[stream]);
+      used = (PREFETCH_COUNT_W + 1)'(fifo_count[stream]) +
+          (PREFETCH_COUNT_W + 1)'(fifo_push[stream]);
       issue_ready[stream] = stream_active_q[stream] && !stream_empty_q[stream] &&
           !stream_issued_last_q[stream] && (word < state.words) &&
           (used < (PREFETCH_COUNT_W + 1)'(PREFETCH_DEPTH)) &&

@@ -229,7 +229,8 @@ module tg_ibm_writer
   assign final_fwd = current_final_known_q ? current_final_q : fwd;
   assign launched_map = !current_fast_pending_q ? current_launched_q :
       (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
-  assign enqueue_fire = current_active_q && final_now && !current_enqueue_done_q && !(fwd_first && fast_ok);
+  assign enqueue_fire = current_active_q && final_now && !current_enqueue_done_q &&
+      !(fwd_first && fast_ok);
   assign live_map = final_fwd.drop ? '0 : final_fwd.port_map;
   assign queued_map = in_reset ? '0 : (live_map & ~launched_map);
   assign cpu_copy = queued_map[CPU_PORT];
@@ -251,7 +252,8 @@ module tg_ibm_writer
 
   always_comb begin
     enqueue = '0;
-    enqueue.valid = enqueue_fire && current_admitted_q && ((cpu_copy && !cpu_over) || (rest_map != '0));
+    enqueue.valid = enqueue_fire && current_admitted_q &&
+        ((cpu_copy && !cpu_over) || (rest_map != '0));
     enqueue.frame = current_frame_q;
     enqueue.mc_class = final_fwd.mc_class;
     enqueue.cpu = cpu_copy && !cpu_over;
@@ -274,8 +276,9 @@ module tg_ibm_writer
   logic eop_commit_now;
 
   assign eop_commit_now = commit_valid_q && commit_eop_q;
-  assign release_fire = current_active_q && current_admitted_q && (current_enqueue_done_q || enqueue_fire) &&
-      !current_released_q && (current_eop_committed_q || eop_commit_now);
+  assign release_fire = current_active_q && current_admitted_q &&
+      (current_enqueue_done_q || enqueue_fire) && !current_released_q &&
+      (current_eop_committed_q || eop_commit_now);
   assign release_event.valid = release_fire;
   assign release_event.frame = current_frame_q;
   assign current_frame = current_frame_q;
@@ -289,7 +292,8 @@ module tg_ibm_writer
   logic [PAGE_W-1:0] walk_page_next;
 
   assign committed_page = frame_state[current_frame_q].last;
-  assign walk_track = current_active_q && current_admitted_q && current_sof_committed_q && !current_released_q;
+  assign walk_track = current_active_q && current_admitted_q && current_sof_committed_q &&
+      !current_released_q;
   assign walk_free = walk_track && walk_started_q && current_enqueue_done_q && current_refs_one &&
       (walk_page_q != committed_page);
 
@@ -369,7 +373,8 @@ module tg_ibm_writer
       end
       if (current_fast_pending_q) begin
         current_fast_pending_q <= 1'b0;
-        current_launched_q <= (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
+        current_launched_q <= (arb_ibm_grant.valid && arb_ibm_grant.fast) ?
+            arb_ibm_grant.port_map : '0;
       end
       if (fwd_final) begin
         current_final_known_q <= 1'b1;
@@ -436,7 +441,8 @@ module tg_ibm_writer
       if (rx_beat_valid) begin
         commit_err_q <= rx_beat.err || current_truncated_q || page_missing;
         commit_link_from_q <= current_page_q;
-        commit_nbytes_q <= (current_truncated_q || page_missing) ? NBYTES_W'(LANES) : rx_beat.nbytes;
+        commit_nbytes_q <= (current_truncated_q || page_missing) ? NBYTES_W'(LANES) :
+            rx_beat.nbytes;
         if (rx_header) begin
           commit_frame_q  <= free_head_page;
           commit_page_q   <= free_head_page;
