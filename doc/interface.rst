@@ -1304,9 +1304,9 @@ forwarded normally. ``PORT_STATUS.busy`` is counted, not timed. It reads 1 from
 the write that stops the port for as long as the port is stopped, and after the
 restart for as long as any buffer still holds a copy for the port that was
 queued before the restart, or a queued copy of a frame that the port received
-before the stop. It reads 0 at most four cycles after the last of those copies
-leaves its queue, and at once after a restart with none queued. A transfer that
-was already granted when the port stopped does not hold busy.
+before the stop. It reads 0 at most four cycles after the restart or after the
+last of those copies leaves its queue, whichever is later. A transfer that was
+already granted when the port stopped does not hold busy.
 
 For the CPU port, a stop also holds ``s_axis_tready`` low. A packet that was
 being injected is dropped and counted in ``INJECT_DROPS``, and once the port
