@@ -332,10 +332,34 @@ A copy granted on the fast path, which goes through the bypass, leaves with /S/
 in the first strobe cycle of the egress at or after cycle ``L``, where ``L`` is
 12 for a 10G ingress and 14 for a 25G ingress. A copy read from the buffer,
 whether cut through while the frame is still arriving or stored whole, leaves
-with /S/ in the first strobe cycle of the egress after its egress FIFO holds
-``P`` words of the copy (header beat included) or its end. ``P`` is set per copy
-from the MTU of the ingress port as taken at the frame's SOF and from the two
-port speeds, with no regard to the frame's own length::
+once at least its prefill threshold (at most 224 words, header included) or its
+end are in the egress FIFO, so its departure cycle is not fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - value
+   * - ``L`` at 10G ingress
+     - 12 cycles
+   * - ``L`` at 25G ingress
+     - 14 cycles
+   * - latency, /S/ in to /S/ taken by the egress PCS model
+     - at most 16 cycles (49.6 ns)
+
+The latency bound holds for every 10G to 10G and 25G to 25G pair whose egress
+is idle when the forwarding decision appears and has no other frame granted in
+that cycle, for frames of 64 to 9,216 bytes, with the trailer and PTP
+correction on. An egress is idle when it has nothing queued, connected or in
+its FIFO. All copies of a multicast frame to idle egresses of one speed leave
+in the same cycle, which follows from the strobe alignment above.
+
+A 10G ingress feeding a 25G egress is always stored first. A 25G ingress can
+cut through to a 10G egress.
+
+The prefill threshold ``P`` of a copy read from the buffer is set from the MTU
+of its ingress port as taken at the frame's SOF and from the two port speeds,
+with no regard to the frame's own length::
 
   W = (MTU + 31) >> 4
   P = min(W, ((W * k + 15) >> 4) + 8, 224)
@@ -370,30 +394,8 @@ port speeds, with no regard to the frame's own length::
 
 A copy of a frame shorter than ``P`` words therefore leaves once it is whole in
 the FIFO. How soon the ``P`` words arrive depends on the other traffic of the
-ingress, so the departure cycle of a buffered copy is not fixed. A buffered
-copy must never underrun its egress.
-
-.. list-table::
-   :header-rows: 1
-
-   * - quantity
-     - value
-   * - ``L`` at 10G ingress
-     - 12 cycles
-   * - ``L`` at 25G ingress
-     - 14 cycles
-   * - latency, /S/ in to /S/ taken by the egress PCS model
-     - at most 16 cycles (49.6 ns)
-
-The latency bound holds for every 10G to 10G and 25G to 25G pair whose egress
-is idle when the forwarding decision appears and has no other frame granted in
-that cycle, for frames of 64 to 9,216 bytes, with the trailer and PTP
-correction on. An egress is idle when it has nothing queued, connected or in
-its FIFO. All copies of a multicast frame to idle egresses of one speed leave
-in the same cycle, which follows from the strobe alignment above.
-
-A 10G ingress feeding a 25G egress is always stored first. A 25G ingress can
-cut through to a 10G egress.
+ingress, which is why the departure cycle is not fixed. A buffered copy must
+never underrun its egress.
 
 Frame handling
 --------------
