@@ -439,9 +439,8 @@ preamble in the upper half of the word buys the eight bytes of time that the
 first data word may still need. While a frame is open and its next word has
 not arrived, the framer's output register holds /E/ /T/, so a late word ends
 the frame as bad rather than putting idles inside it. Every frame read from the
-buffer, cut-through or stored, launches once its prefill (see `Prefill`_) or its
-end is in the FIFO, so a read that the bypass slows down cannot underrun the
-framer.
+buffer, cut-through or stored, launches once 224 words or its end are in the
+FIFO, so a read that the bypass slows down cannot underrun the framer.
 
 Example: a 64-byte frame through the bypass
 -------------------------------------------
