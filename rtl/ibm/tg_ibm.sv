@@ -333,22 +333,21 @@ module tg_ibm
   assign free_pages = free_count;
   assign init_done  = free_init_done;
 
-  // Stomped copies are counted a cycle later, off the registered map
+  // Statistics leave from registers, because the drop decisions end deep in
+  // the queue logic and the counters sit far away. Stomped copies are counted
+  // a cycle after the rest, off the registered map.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decision_stomp_map_q <= '0;
+      ibm_stat_evt <= '0;
     end else begin
       decision_stomp_map_q <= decision_stomp_map;
+      ibm_stat_evt.drop_vlan <= drop_vlan;
+      ibm_stat_evt.drop_admission <= drop_admission;
+      ibm_stat_evt.drop_cpu_limit <= drop_cpu_limit;
+      ibm_stat_evt.drop_disabled <= drop_disabled;
+      ibm_stat_evt.decision_stomp <= PORT_W'($countones(decision_stomp_map_q));
     end
-  end
-
-  always_comb begin
-    ibm_stat_evt = '0;
-    ibm_stat_evt.drop_vlan = drop_vlan;
-    ibm_stat_evt.drop_admission = drop_admission;
-    ibm_stat_evt.drop_cpu_limit = drop_cpu_limit;
-    ibm_stat_evt.drop_disabled = drop_disabled;
-    ibm_stat_evt.decision_stomp = PORT_W'($countones(decision_stomp_map_q));
   end
 
 endmodule
