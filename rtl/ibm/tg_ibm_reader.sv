@@ -1,8 +1,9 @@
 // Read streams and crossbar input of one ingress. Each granted stream reads
 // its frame word by word, never past the last committed word, into a small
 // prefetch FIFO. One RAM read is issued a cycle, round-robin, skipping the
-// bank the writer holds. The crossbar input takes the bypass beat first,
-// otherwise a stream whose egresses all show room.
+// bank the writer holds. The crossbar input takes the bypass beat first, then
+// a stream to a port whose egresses all show room, and a stream to the CPU
+// only when no other stream has a beat to send.
 module tg_ibm_reader
   import tg_pkg::*;
   import tg_ibm_pkg::*;
@@ -11,16 +12,21 @@ module tg_ibm_reader
     input logic rst_n,
 
     input tg_ibm_start_t stream_start,
+    input logic [NUM_XPORTS-1:0] egress_fast_map,
     input logic [PAGE_W-1:0] page_link[PAGES],
     input tg_ibm_frame_state_t frame_state[PAGES],
-    input tg_ibm_frame_meta_t frame_meta[PAGES],
+
+    // Frame facts, one cycle after the read
+    output logic info_read,
+    output logic [PAGE_W-1:0] info_read_frame,
+    input tg_ibm_frame_info_t info_read_data,
 
     // Buffer
-    input logic bank_wr_valid,
-    input logic [BANK_W-1:0] bank_wr_bank,
-    output logic rd_valid,
-    output logic [BUF_ADDR_W-1:0] rd_addr,
-    input logic [DATA_W-1:0] rd_data,
+    input logic bank_write_valid,
+    input logic [BANK_W-1:0] bank_write_bank,
+    output logic read_valid,
+    output logic [BUF_ADDR_W-1:0] read_addr,
+    input logic [DATA_W-1:0] read_data,
 
     // Bypass
     input logic bypass_out_valid,
@@ -33,18 +39,19 @@ module tg_ibm_reader
     output tg_release_t ibm_arb_release,
 
     output logic stream_free,
-    output tg_ibm_frame_evt_t stream_end_evt,
+    output tg_ibm_frame_event_t stream_end_event,
 
     // Read issue, for the checker
-    output logic [PAGE_W-1:0] rd_frame,
-    output logic [WORD_CNT_W-1:0] rd_word
+    output logic [PAGE_W-1:0] read_frame,
+    output logic [WORD_CNT_W-1:0] read_word
 );
 
-  localparam int unsigned PREFETCH_CNT_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
 
   logic [STREAMS-1:0] stream_active_q;
   logic [STREAMS-1:0] stream_empty_q;
   logic [STREAMS-1:0] stream_issued_last_q;
+  logic [STREAMS-1:0] stream_cpu_q;
   logic [PAGE_W-1:0] stream_frame_q[STREAMS];
   logic [NUM_XPORTS-1:0] stream_map_q[STREAMS];
   tg_meta_t stream_meta_q[STREAMS];
@@ -52,6 +59,12 @@ module tg_ibm_reader
   logic [PAGE_W-1:0] stream_page_q[STREAMS];
   logic [STREAM_W-1:0] issue_rr_q;
   logic [STREAM_W-1:0] out_rr_q;
+
+  // Meta load, a cycle after the start
+  logic load_valid_q;
+  logic [STREAM_W-1:0] load_stream_q;
+  logic load_fast_q;
+  logic load_cpu_q;
 
   // Read in flight
   logic issue_valid_q;
@@ -61,7 +74,7 @@ module tg_ibm_reader
   logic [STREAMS-1:0] fifo_push;
   logic [STREAMS-1:0] fifo_pop;
   tg_beat_t fifo_head[STREAMS];
-  logic [PREFETCH_CNT_W-1:0] fifo_count[STREAMS];
+  logic [PREFETCH_COUNT_W-1:0] fifo_count[STREAMS];
   logic [STREAMS-1:0] fifo_empty;
   // The issue credit keeps the prefetch FIFOs from filling up
   // verilator lint_off UNUSEDSIGNAL
@@ -71,7 +84,7 @@ module tg_ibm_reader
 
   always_comb begin
     fifo_push_beat = issue_beat_q;
-    fifo_push_beat.data = rd_data;
+    fifo_push_beat.data = read_data;
   end
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_prefetch
@@ -113,14 +126,15 @@ module tg_ibm_reader
     for (int stream = 0; stream < STREAMS; stream++) begin
       tg_ibm_frame_state_t state;
       logic [WORD_CNT_W-1:0] word;
-      logic [PREFETCH_CNT_W:0] used;
+      logic [PREFETCH_COUNT_W:0] used;
       state = frame_state[stream_frame_q[stream]];
       word = stream_word_q[stream];
-      used = (PREFETCH_CNT_W + 1)'(fifo_count[stream]) + (PREFETCH_CNT_W + 1)'(fifo_push[stream]);
+      used = (PREFETCH_COUNT_W + 1)'(fifo_count[stream]) +
+          (PREFETCH_COUNT_W + 1)'(fifo_push[stream]);
       issue_ready[stream] = stream_active_q[stream] && !stream_empty_q[stream] &&
           !stream_issued_last_q[stream] && (word < state.words) &&
-          (used < (PREFETCH_CNT_W + 1)'(PREFETCH_DEPTH)) &&
-          !(bank_wr_valid && (word[BANK_W-1:0] == bank_wr_bank));
+          (used < (PREFETCH_COUNT_W + 1)'(PREFETCH_DEPTH)) &&
+          !(bank_write_valid && (word[BANK_W-1:0] == bank_write_bank));
     end
   end
   // verilator lint_on UNUSEDSIGNAL
@@ -159,10 +173,10 @@ module tg_ibm_reader
     issue_beat.nbytes = issue_beat.eop ? issue_state.nbytes : NBYTES_W'(LANES);
   end
 
-  assign rd_valid = issue_any;
-  assign rd_addr  = {issue_page, issue_word[PAGE_OFFSET_W-1:0]};
-  assign rd_frame = issue_frame;
-  assign rd_word  = issue_word;
+  assign read_valid = issue_any;
+  assign read_addr  = {issue_page, issue_word[PAGE_OFFSET_W-1:0]};
+  assign read_frame = issue_frame;
+  assign read_word  = issue_word;
 
   // Crossbar input
   logic [STREAMS-1:0] out_ready;
@@ -180,13 +194,20 @@ module tg_ibm_reader
     end
   end
 
+  // Streams to the CPU reserve no read rate, so they take what the others
+  // leave. The prefill rule counts on this.
+  logic [STREAMS-1:0] out_port_ready;
+  logic [STREAMS-1:0] out_candidates;
+
+  assign out_port_ready = out_ready & ~stream_cpu_q;
+  assign out_candidates = (out_port_ready != '0) ? out_port_ready : out_ready;
   assign out_any = !bypass_out_valid && (out_ready != '0);
   always_comb begin
     out_pick = out_rr_q;
     for (int step = STREAMS - 1; step >= 0; step--) begin
       logic [STREAM_W-1:0] candidate;
       candidate = out_rr_q + STREAM_W'(step);
-      if (out_ready[candidate]) begin
+      if (out_candidates[candidate]) begin
         out_pick = candidate;
       end
     end
@@ -237,8 +258,8 @@ module tg_ibm_reader
     end
   end
 
-  assign stream_end_evt.valid = out_last;
-  assign stream_end_evt.frame = stream_frame_q[out_pick];
+  assign stream_end_event.valid = out_last;
+  assign stream_end_event.frame = stream_frame_q[out_pick];
 
   logic [STREAMS-1:0] bypass_busy;
   always_comb begin
@@ -249,12 +270,45 @@ module tg_ibm_reader
   end
   assign stream_free = (stream_active_q | bypass_busy) != '1;
 
+  // Prefill of a read stream. The egress launches the copy once it holds this
+  // many words or the end. A frame of the ingress MTU then cannot underrun at
+  // the read rate left to the stream behind the bypass and the other streams.
+  function automatic logic [WORD_CNT_W-1:0] prefill_words(
+      input tg_speed_e ingress_speed, input logic egress_fast, input logic egress_cpu,
+      input logic [WORD_CNT_W-1:0] mtu_words);
+    localparam int unsigned SCALED_W = WORD_CNT_W + 5;
+    logic [SCALED_W-1:0] words;
+    logic [SCALED_W-1:0] scaled;
+    logic [SCALED_W-1:0] prefill;
+    words = SCALED_W'(mtu_words);
+    unique case ({
+      ingress_speed == SPEED_25G, egress_fast
+    })
+      2'b11:   scaled = words * SCALED_W'(PREFILL_FAST_TO_FAST);
+      2'b10:   scaled = words * SCALED_W'(PREFILL_FAST_TO_SLOW);
+      2'b01:   scaled = words * SCALED_W'(PREFILL_SLOW_TO_FAST);
+      default: scaled = words * SCALED_W'(PREFILL_SLOW_TO_SLOW);
+    endcase
+    prefill = ((scaled + SCALED_W'(15)) >> 4) + SCALED_W'(PREFILL_SLACK_WORDS);
+    if (egress_cpu || (prefill > words)) begin
+      prefill = words;
+    end
+    if (prefill > SCALED_W'(EGRESS_PREFILL_WORDS)) begin
+      prefill = SCALED_W'(EGRESS_PREFILL_WORDS);
+    end
+    return WORD_CNT_W'(prefill);
+  endfunction
+
+  assign info_read = stream_start.valid;
+  assign info_read_frame = stream_start.frame;
+
   // Stream state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_active_q <= '0;
       stream_empty_q <= '0;
       stream_issued_last_q <= '0;
+      stream_cpu_q <= '0;
       for (int stream = 0; stream < STREAMS; stream++) begin
         stream_frame_q[stream] <= '0;
         stream_map_q[stream]   <= '0;
@@ -267,6 +321,10 @@ module tg_ibm_reader
       issue_valid_q <= 1'b0;
       issue_stream_q <= '0;
       issue_beat_q <= '0;
+      load_valid_q <= 1'b0;
+      load_stream_q <= '0;
+      load_fast_q <= 1'b0;
+      load_cpu_q <= 1'b0;
     end else begin
       issue_valid_q <= issue_any;
       if (issue_any) begin
@@ -291,25 +349,33 @@ module tg_ibm_reader
       end
 
       if (stream_start.valid) begin
-        // The stored cut-through permission is replaced by how the read started
-        // verilator lint_off UNUSEDSIGNAL
-        tg_ibm_frame_meta_t meta;
-        // verilator lint_on UNUSEDSIGNAL
-        meta = frame_meta[stream_start.frame];
         stream_active_q[stream_start.stream] <= 1'b1;
         stream_empty_q[stream_start.stream] <= stream_start.empty;
         stream_issued_last_q[stream_start.stream] <= 1'b0;
+        stream_cpu_q[stream_start.stream] <= stream_start.port_map[CPU_PORT];
         stream_frame_q[stream_start.stream] <= stream_start.frame;
         stream_map_q[stream_start.stream] <= stream_start.port_map;
         stream_word_q[stream_start.stream] <= '0;
         stream_page_q[stream_start.stream] <= stream_start.frame;
         stream_meta_q[stream_start.stream].cut <= stream_start.cut;
-        stream_meta_q[stream_start.stream].src_speed <= meta.speed;
-        stream_meta_q[stream_start.stream].sof_cycle <= meta.sof_cycle;
-        stream_meta_q[stream_start.stream].prefill_words <= WORD_CNT_W'(EGRESS_PREFILL_WORDS);
-        stream_meta_q[stream_start.stream].untag_map <= meta.untag_map;
-        stream_meta_q[stream_start.stream].cpu_reason <= meta.cpu_reason;
-        stream_meta_q[stream_start.stream].vid <= meta.vid;
+      end
+
+      // The header beat leaves two cycles after the load at the earliest
+      load_valid_q <= stream_start.valid;
+      if (stream_start.valid) begin
+        load_stream_q <= stream_start.stream;
+        load_fast_q <= (stream_start.port_map & egress_fast_map) != '0;
+        load_cpu_q <= stream_start.port_map[CPU_PORT];
+      end
+      if (load_valid_q) begin
+        stream_meta_q[load_stream_q].src_speed <= info_read_data.speed;
+        stream_meta_q[load_stream_q].sof_cycle <= info_read_data.sof_cycle;
+        stream_meta_q[load_stream_q].prefill_words <= prefill_words(
+            info_read_data.speed, load_fast_q, load_cpu_q, info_read_data.mtu_words
+        );
+        stream_meta_q[load_stream_q].untag_map <= info_read_data.untag_map;
+        stream_meta_q[load_stream_q].cpu_reason <= info_read_data.cpu_reason;
+        stream_meta_q[load_stream_q].vid <= info_read_data.vid;
       end
     end
   end

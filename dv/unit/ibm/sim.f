@@ -1,5 +1,6 @@
 rtl/tg_pkg.sv
 rtl/common/tg_ram_1p.sv
+rtl/common/tg_ram_1r1w.sv
 rtl/ibm/tg_ibm_pkg.sv
 rtl/ibm/tg_ibm_fifo.sv
 rtl/ibm/tg_ibm_banks.sv
@@ -10,6 +11,7 @@ rtl/ibm/tg_ibm_queues.sv
 rtl/ibm/tg_ibm_reader.sv
 rtl/ibm/tg_ibm.sv
 rtl/chk/tg_ibm_chk.sv
+rtl/chk/tg_ibm_queues_chk.sv
 dv/unit/ibm/tb_ibm_frame.sv
 dv/unit/ibm/tb_ibm_port.sv
 dv/unit/ibm/tb_ibm.sv

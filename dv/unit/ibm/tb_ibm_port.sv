@@ -34,6 +34,7 @@ module tb_ibm_port #(
   logic [PAGE_CNT_W-1:0] free_pages;
   logic init_done;
   tg_ibm_evt_t ibm_stat_evt;
+  logic [NUM_XPORTS-1:0] ibm_busy_map;
 
   tg_ibm #(
       .PORT(DUT_PORT)
@@ -57,7 +58,8 @@ module tb_ibm_port #(
       .egress_room_map(egress_room_map),
       .free_pages(free_pages),
       .init_done(init_done),
-      .ibm_stat_evt(ibm_stat_evt)
+      .ibm_stat_evt(ibm_stat_evt),
+      .ibm_busy_map(ibm_busy_map)
   );
 
   initial begin
@@ -108,6 +110,9 @@ module tb_ibm_port #(
   logic [NUM_XPORTS-1:0] paused_map;
   bit cpu_limit_phase;
   int cpu_queue_pages;
+  bit check_drain;
+  int drain_checked;
+  int drain_underruns;
 
   // Frames
   tb_ibm_frame frames[$];
@@ -128,11 +133,13 @@ module tb_ibm_port #(
   int stream_grant_cycle[STREAMS];
   int disable_until[NUM_XPORTS];
   int disable_last_end[NUM_XPORTS];
+  int disable_ends[NUM_XPORTS][$];
 
   // Arbiter view
   logic [STREAMS-1:0] stream_busy;
   logic [STREAMS-1:0] stream_bypass;
   logic [NUM_XPORTS-1:0] stream_map[STREAMS];
+  int stream_rate[STREAMS];
   logic [NUM_XPORTS-1:0] egress_busy;
   tg_grant_t grant_next;
   tg_beat_t stream_beats[STREAMS][$];
@@ -158,6 +165,72 @@ module tb_ibm_port #(
 
   function automatic bit cut_allowed(input tb_ibm_frame frame, input int port);
     return !CPU_INSTANCE && frame.cut_through && (port != CPU_PORT) && !(egress_fast_map[port] && !frame.speed25);
+  endfunction
+
+  // Prefill of a copy read from the buffer, from the rule in the design notes:
+  // a frame of the ingress MTU in words times a fraction set by the two
+  // speeds, plus eight words, never above the frame or the egress limit
+  function automatic int model_prefill(input tb_ibm_frame frame, input int port,
+                                       input logic [NUM_XPORTS-1:0] map);
+    bit  egress_fast;
+    int  words;
+    real fraction;
+    int  prefill;
+    words = (frame.mtu + 15) / 16 + 1;
+    // The arbiter never mixes speeds in one stream, but this testbench does,
+    // and the stream then counts as fast
+    egress_fast = (map & egress_fast_map) != '0;
+    if (frame.speed25) begin
+      fraction = egress_fast ? 0.75 : 0.625;
+    end else begin
+      fraction = egress_fast ? 0.4375 : 0.0625;
+    end
+    prefill = int'($ceil(words * fraction)) + 8;
+    if (prefill > words || port == CPU_PORT) begin
+      prefill = words;
+    end
+    if (prefill > EGRESS_PREFILL_WORDS) begin
+      prefill = EGRESS_PREFILL_WORDS;
+    end
+    return prefill;
+  endfunction
+
+  // The egress of a copy read from the buffer starts it once the prefill or
+  // the end has arrived and then takes a word every 16 byte times of its line,
+  // after the 8-byte preamble. No word may be needed before it arrives.
+  function automatic void check_drain_copy(input tb_ibm_frame frame, input int port,
+                                           input int stream);
+    real bytes_per_cycle;
+    int  words;
+    int  launch_index;
+    int  launch_cycle;
+    int  needed;
+    bytes_per_cycle = egress_fast_map[port] ? 25.0e9 / 8 / 322.265625e6 : 10.0e9 / 8 / 322.265625e6;
+    words = stream_cycles[stream].size();
+    launch_index = int'(stream_meta[stream].prefill_words);
+    if (launch_index > words) begin
+      launch_index = words;
+    end
+    launch_cycle = stream_cycles[stream][launch_index-1];
+    for (int index = launch_index; index < words; index++) begin
+      needed = launch_cycle + int'($floor((8 + 16 * (index - 1)) / bytes_per_cycle));
+      if (stream_cycles[stream][index] > needed) begin
+        drain_underruns++;
+        check(1'b0, $sformatf(
+              "frame %0d copy to %0d underruns: word %0d of %0d at %0d, needed at %0d (prefill %0d)",
+              frame.id,
+              port,
+              index,
+              words,
+              stream_cycles[stream][index],
+              needed,
+              launch_index
+              ));
+        return;
+      end
+    end
+    drain_checked++;
+    passed++;
   endfunction
 
   // A delivered copy: contents, flags, meta, timing and order
@@ -238,6 +311,20 @@ module tb_ibm_port #(
               frame.eop_cycle
               ));
       end
+      // A copy queued before its egress restarted is dropped, also after the
+      // restart. Decisions within two cycles of the restart may go either way.
+      foreach (disable_ends[port][index]) begin
+        check(
+            !(stream_grant_cycle[stream] >= disable_ends[port][index] &&
+                frame.final_cycle + 2 < disable_ends[port][index]),
+            $sformatf(
+            "frame %0d decided at %0d sent to %0d after its restart at %0d",
+            frame.id,
+            frame.final_cycle,
+            port,
+            disable_ends[port][index]
+            ));
+      end
       if (frame.flush_cycle >= 0) begin
         check(stream_grant_cycle[stream] < frame.flush_cycle, $sformatf(
               "frame %0d copy to %0d granted at %0d after the port reset at %0d",
@@ -247,6 +334,10 @@ module tb_ibm_port #(
               frame.flush_cycle
               ));
       end
+    end
+
+    if (!bypass && check_drain && port != CPU_PORT) begin
+      check_drain_copy(frame, port, stream);
     end
 
     // Header meta
@@ -266,6 +357,16 @@ module tb_ibm_port #(
             stream_meta[stream].untag_map == frame.final_fwd.untag_map &&
             stream_meta[stream].cpu_reason == frame.final_fwd.cpu_reason,
           $sformatf("frame %0d read meta", frame.id));
+      check(int'(stream_meta[stream].prefill_words) == model_prefill(frame, port, stream_map[stream]
+            ), $sformatf(
+            "frame %0d copy to %0d prefill %0d, expected %0d",
+            frame.id,
+            port,
+            stream_meta[stream].prefill_words,
+            model_prefill(
+                frame, port, stream_map[stream]
+            )
+            ));
       if (!cut_allowed(frame, port)) begin
         check(!stream_meta[stream].cut && stream_cycles[stream][0] > frame.eop_cycle, $sformatf(
               "frame %0d to %0d left before it was stored", frame.id, port));
@@ -526,7 +627,7 @@ module tb_ibm_port #(
     logic [NUM_XPORTS-1:0] queued;
     queued = frame.queued_map();
     if (cpu_limit_phase && frame.admitted && queued[CPU_PORT]) begin
-      if (cpu_queue_pages > int'(global_cfg.cpu_page_limit)) begin
+      if (cpu_queue_pages >= int'(global_cfg.cpu_page_limit)) begin
         frame.cpu_limit_drop = 1'b1;
       end else begin
         cpu_queue_pages += frame.pages();
@@ -542,6 +643,8 @@ module tb_ibm_port #(
     int free_stream;
     int choice;
     int candidates[$];
+    int rate;
+    int used_rate;
 
     // Events
     count_drop_vlan += int'(ibm_stat_evt.drop_vlan);
@@ -620,6 +723,7 @@ module tb_ibm_port #(
         decision_frame.launch_cycle = cycle + 1;
         stream_busy[free_stream] = 1'b1;
         stream_bypass[free_stream] = 1'b1;
+        stream_rate[free_stream] = 0;
         stream_grant_cycle[free_stream] = cycle + 1;
         stream_map[free_stream] = subset;
         egress_busy |= subset;
@@ -635,8 +739,6 @@ module tb_ibm_port #(
       end
       if (candidates.size() != 0) begin
         choice = candidates[rnd_range(0, candidates.size()-1)];
-        grant_next.valid = 1'b1;
-        grant_next.stream = STREAM_W'(free_stream);
         if (choice < 0) begin
           subset = '0;
           for (int port = 0; port < NUM_XPORTS; port++) begin
@@ -644,16 +746,31 @@ module tb_ibm_port #(
               subset[port] = 1'b1;
             end
           end
-          grant_next.mc = 1'b1;
         end else begin
           subset = NUM_XPORTS'(1) << choice;
         end
-        grant_next.port_map = subset;
-        stream_busy[free_stream] = 1'b1;
-        stream_bypass[free_stream] = 1'b0;
-        stream_grant_cycle[free_stream] = cycle + 1;
-        stream_map[free_stream] = subset;
-        egress_busy |= subset;
+        // The arbiter's read budget in units of 2.5 Gb/s: 15 in all, 10 for a
+        // stream to a 25G egress, 4 to a 10G egress, none to the CPU
+        rate = ((subset & egress_fast_map & ~CPU_BIT) != '0) ? 10 :
+            ((subset & ~CPU_BIT) != '0) ? 4 : 0;
+        used_rate = 0;
+        for (int index = 0; index < STREAMS; index++) begin
+          if (stream_busy[index]) begin
+            used_rate += stream_rate[index];
+          end
+        end
+        if (used_rate + rate <= 15) begin
+          grant_next.valid = 1'b1;
+          grant_next.stream = STREAM_W'(free_stream);
+          grant_next.mc = choice < 0;
+          grant_next.port_map = subset;
+          stream_busy[free_stream] = 1'b1;
+          stream_bypass[free_stream] = 1'b0;
+          stream_rate[free_stream] = rate;
+          stream_grant_cycle[free_stream] = cycle + 1;
+          stream_map[free_stream] = subset;
+          egress_busy |= subset;
+        end
       end
     end
   endtask
@@ -698,6 +815,7 @@ module tb_ibm_port #(
     paused_map = '0;
     cpu_limit_phase = 1'b0;
     cpu_queue_pages = 0;
+    check_drain = 1'b0;
     global_cfg.cpu_page_limit = 7'd127;
     for (int port = 0; port < NUM_XPORTS; port++) begin
       egress_fast_map[port] = (port != CPU_PORT) && chance(50);
@@ -766,9 +884,9 @@ module tb_ibm_port #(
         end
       end
       expect_cpu_limit += int'(frame.cpu_limit_drop);
-      if (frame.has_early && frame.launched != '0 &&
-          (frame.drop || frame.final_map != frame.early_map)) begin
-        expect_stomp++;
+      // Every stomped copy counts, not every frame with stomps
+      if (frame.has_early) begin
+        expect_stomp += $countones(frame.stomp_map());
       end
     end
     check(count_drop_vlan - base_vlan == expect_vlan, $sformatf(
@@ -790,6 +908,7 @@ module tb_ibm_port #(
           "decision_stomp %0d, expected %0d", count_decision_stomp - base_stomp, expect_stomp));
     check(free_pages == PAGE_CNT_W'(PAGES), $sformatf(
           "free pages %0d after the phase, expected %0d", free_pages, PAGES));
+    check(ibm_busy_map == '0, $sformatf("busy map %h with every queue empty", ibm_busy_map));
     begin
       int copies;
       int bypass_copies;
@@ -831,6 +950,7 @@ module tb_ibm_port #(
         if (disable_until[port] <= cycle) begin
           disable_until[port] = cycle + rnd_range(30, 300);
           disable_last_end[port] = disable_until[port];
+          disable_ends[port].push_back(disable_until[port]);
         end
       end
     end
@@ -838,13 +958,14 @@ module tb_ibm_port #(
 
   // Phases
   task automatic phase_random(input string name, input bit speed25, input bit cut_through,
-                              input int count, input bit with_disturb, input int grant_percent);
-    setup_phase(name, speed25, cut_through, 1518);
+                              input int count, input bit with_disturb, input int grant_percent,
+                              input int mtu = 1518);
+    setup_phase(name, speed25, cut_through, mtu);
     begin_counts();
     percent_grant = grant_percent;
     percent_room = grant_percent > 30 ? 80 : 50;
     disturb = with_disturb;
-    queue_random(count, 6, 5, 30, 25, 1518);
+    queue_random(count, 6, 5, 30, 25, mtu);
     end_phase();
     disturb = 1'b0;
   endtask
@@ -929,6 +1050,122 @@ module tb_ibm_port #(
     end
   endtask
 
+  // Copies queued for an egress before a short stop stay counted after its
+  // restart and hold its busy bit until the last one is dropped. The egress
+  // is held back by the arbiter so that its unicast copies wait in the VOQ,
+  // and its multicast copies wait behind a head held by another egress.
+  task automatic phase_stale_busy(input int unicast_count, input int multicast_count);
+    localparam int STOPPED = 5;
+    localparam int HOLDER = 6;
+    int restart;
+    int held_cycles;
+    setup_phase("stale_busy", 1'b1, 1'b1, 1518);
+    begin_counts();
+    fast_refuse = 1'b1;
+    paused_map[STOPPED] = 1'b1;
+    paused_map[HOLDER] = 1'b1;
+    for (int index = 0; index < multicast_count; index++) begin
+      void'(new_frame(
+          rnd_range(
+              64, 600
+          ),
+          (NUM_XPORTS'(1) << STOPPED) | (NUM_XPORTS'(1) << HOLDER),
+          1'b1,
+          1'b0,
+          1'b0
+      ));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    for (int index = 0; index < unicast_count; index++) begin
+      void'(new_frame(rnd_range(64, 600), NUM_XPORTS'(1) << STOPPED, 1'b0, 1'b0, 1'b0));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    while (tx_queue.size() != 0 || tx_frame != null || final_pending) begin
+      @(posedge clk);
+    end
+    wait_cycles(50);
+    check(ibm_busy_map == '0, "busy map set before any stop");
+
+    // A three-cycle stop leaves most copies still queued
+    disable_until[STOPPED] = cycle + 3;
+    disable_last_end[STOPPED] = disable_until[STOPPED];
+    disable_ends[STOPPED].push_back(disable_until[STOPPED]);
+    restart = disable_until[STOPPED];
+    paused_map[STOPPED] = 1'b0;
+    while (cycle < restart + 3) begin
+      @(posedge clk);
+    end
+    check(ibm_busy_map[STOPPED], "busy clear after a short stop with copies queued");
+
+    // The multicast copies stay counted while their head waits for the holder
+    held_cycles = 0;
+    repeat (100) begin
+      @(posedge clk);
+      held_cycles += int'(ibm_busy_map[STOPPED]);
+    end
+    check(held_cycles == 100, $sformatf(
+          "busy held for %0d of 100 cycles behind a held multicast head", held_cycles));
+    paused_map[HOLDER] = 1'b0;
+    end_phase();
+    for (int index = checked_frames; index < frames.size(); index++) begin
+      check(!frames[index].delivered[STOPPED], $sformatf(
+            "frame %0d queued before the stop reached the stopped egress", index));
+    end
+    check(count_drop_disabled - base_disabled == unicast_count + multicast_count, $sformatf(
+          "%0d copies dropped for the stop, expected %0d",
+          count_drop_disabled - base_disabled,
+          unicast_count + multicast_count
+          ));
+  endtask
+
+  // Copies read from the buffer while the bypass keeps the crossbar input busy
+  // with short frames. Long frames wait for held egresses, which are released
+  // once a run of 65-byte frames to an idle egress has started, so the reads
+  // share the crossbar input with the bypass and with each other. Every read
+  // copy is checked against the drain of its egress from the prefill on.
+  task automatic phase_prefill_drain(input bit speed25, input int mtu, input int long_count,
+                                     input int short_count);
+    localparam logic [NUM_XPORTS-1:0] HELD = (NUM_XPORTS'(1) << 4) | (NUM_XPORTS'(1) << 5) |
+        (NUM_XPORTS'(1) << 7) | (NUM_XPORTS'(1) << 8);
+    setup_phase($sformatf("prefill_drain_%0dg_mtu_%0d", speed25 ? 25 : 10, mtu), speed25, 1'b1,
+                mtu);
+    begin_counts();
+    pace_line_rate = 1'b1;
+    percent_room = 100;
+    percent_grant = 100;
+    percent_fast_keep = 100;
+    check_drain = 1'b1;
+    drain_checked = 0;
+    drain_underruns = 0;
+    egress_fast_map[3] = speed25;
+    egress_fast_map[4] = 1'b1;
+    egress_fast_map[5] = 1'b1;
+    egress_fast_map[7] = 1'b0;
+    egress_fast_map[8] = 1'b0;
+    paused_map = HELD;
+    for (int index = 0; index < long_count; index++) begin
+      int egress;
+      egress = index % 4;
+      egress = egress + (egress < 2 ? 4 : 5);
+      void'(new_frame(rnd_range(mtu / 2, mtu), NUM_XPORTS'(1) << egress, 1'b0, 1'b0, 1'b0));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    for (int index = 0; index < short_count; index++) begin
+      void'(new_frame(65, NUM_XPORTS'(1) << 3, 1'b0, 1'b0, 1'b0));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    while (tx_queue.size() > short_count - 4) begin
+      @(posedge clk);
+    end
+    paused_map = '0;
+    end_phase();
+    check_drain = 1'b0;
+    $display("tb_ibm: port %0d phase %s: %0d read copies drained, %0d underruns", DUT_PORT,
+             phase_name, drain_checked, drain_underruns);
+    check(drain_checked == long_count, $sformatf(
+          "%0d read copies checked for the drain, expected %0d", drain_checked, long_count));
+  endtask
+
   task automatic phase_cpu_limit(input int count);
     setup_phase("cpu_limit", 1'b1, 1'b1, 1518);
     begin_counts();
@@ -1007,6 +1244,7 @@ module tb_ibm_port #(
       last_id[port][1] = -1;
     end
     for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_rate[stream]  = 0;
       stream_map[stream]   = '0;
       stream_stomp[stream] = '0;
       stream_meta[stream]  = '0;
@@ -1027,12 +1265,20 @@ module tb_ibm_port #(
       phase_random("random_25g", 1'b1, 1'b1, 500, 1'b0, 60);
       phase_random("random_10g", 1'b0, 1'b1, 400, 1'b0, 60);
       phase_random("store_forward_10g", 1'b0, 1'b0, 200, 1'b0, 60);
+      phase_random("mtu_4000_25g", 1'b1, 1'b1, 120, 1'b0, 60, 4000);
+      phase_random("mtu_9216_10g", 1'b0, 1'b1, 60, 1'b0, 60, MTU_MAX);
+      phase_random("mtu_300_25g", 1'b1, 1'b1, 200, 1'b0, 60, 300);
       phase_random("congested_25g", 1'b1, 1'b1, 400, 1'b0, 4);
       phase_jumbo_admission(PAGES - NEED_JUMBO);
       phase_jumbo_admission(PAGES - NEED_JUMBO + 1);
       phase_jumbo_bypass(8);
       phase_late_result(40);
       phase_cpu_limit(20);
+      phase_stale_busy(10, 6);
+      phase_prefill_drain(1'b1, 1518, 8, 400);
+      phase_prefill_drain(1'b1, 4000, 3, 500);
+      phase_prefill_drain(1'b0, 1518, 8, 200);
+      phase_prefill_drain(1'b0, 4000, 3, 250);
       phase_random("resets_25g", 1'b1, 1'b1, 500, 1'b1, 60);
       phase_random("resets_10g", 1'b0, 1'b1, 300, 1'b1, 20);
       phase_random("resets_congested_25g", 1'b1, 1'b1, 300, 1'b1, 5);
