@@ -85,6 +85,8 @@ package tg_pkg;
   localparam logic [FRAC_W-1:0] INCR_FRAC_RESET = 32'h1A60_31A6;
   // Register stages between the time base and every port
   localparam int unsigned TIME_DIST_STAGES = 3;
+  // Cycles by which a port's look-ahead free-running time leads its own
+  localparam int unsigned FR_AHEAD_CYCLES = TIME_DIST_STAGES - 1;
 
   // Launch rule for bypass and cut-through frames, in cycles after ingress SOF
   localparam int unsigned L_LAUNCH_10G = 12;
@@ -196,6 +198,8 @@ package tg_pkg;
     logic [STAMP_FRAC_W-1:0] frac;
     logic [FR_W-1:0] fr;
     logic [CYCLE_W-1:0] cycle;
+    // Free-running time of the cycle FR_AHEAD_CYCLES later
+    logic [FR_W-1:0] fr_ahead;
   } tg_time_t;
 
   // Parse results of one frame

@@ -37,13 +37,26 @@ module tg_time_dist
     end
   end
 
+  // The look-ahead free-running time is taken from the source, which leads
+  // the last stage by STAGES - 1 cycles
+  tg_time_t port_next;
+  tg_time_t port_reset;
+  localparam tg_time_full_t AHEAD_RESET = time_after_reset(STAGES - 1);
+
+  always_comb begin
+    port_next = port_view(chain_time[STAGES-1]);
+    port_next.fr_ahead = {chain_time[0].fr_ns, chain_time[0].fr_frac[FRAC_W-1-:STAMP_FRAC_W]};
+    port_reset = port_view(time_after_reset(0));
+    port_reset.fr_ahead = {AHEAD_RESET.fr_ns, AHEAD_RESET.fr_frac[FRAC_W-1-:STAMP_FRAC_W]};
+  end
+
   // Last stage per port
   for (genvar port = 0; port < NUM_XPORTS; port++) begin : g_port
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        port_time[port] <= port_view(time_after_reset(0));
+        port_time[port] <= port_reset;
       end else begin
-        port_time[port] <= port_view(chain_time[STAGES-1]);
+        port_time[port] <= port_next;
       end
     end
   end
