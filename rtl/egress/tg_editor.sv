@@ -34,7 +34,8 @@ module tg_editor
     input logic payload_ready,
 
     output logic editor_idle,
-    output logic editor_in_body
+    output logic editor_in_body,
+    output logic [WORD_CNT_W-1:0] editor_prefill_words
 );
 
   localparam int unsigned RESIDUE_BYTES = LANES + FCS_BYTES;
@@ -71,6 +72,7 @@ module tg_editor
   logic [TAIL_W-1:0] tail_length_q;
   logic [TAIL_W-1:0] tail_offset_q;
   logic [TAIL_W-1:0] pad_length_q;
+  logic [WORD_CNT_W-1:0] prefill_words_q;
 
   // Chunk appended this cycle
   logic [LANES-1:0][7:0] chunk;
@@ -346,6 +348,7 @@ module tg_editor
       untagged_q <= 1'b0;
       err_q <= 1'b0;
       trailer_q <= TRAILER_OFF;
+      prefill_words_q <= WORD_CNT_W'(EGRESS_PREFILL_WORDS);
       sent_q <= '0;
       tail_length_q <= '0;
       tail_offset_q <= '0;
@@ -393,6 +396,7 @@ module tg_editor
               cancel_q <= 1'b0;
               untagged_q <= 1'b0;
               trailer_q <= trailer_mode;
+              prefill_words_q <= fifo_head.prefill_words;
               sent_q <= '0;
             end
           end
@@ -519,5 +523,6 @@ module tg_editor
 
   assign editor_idle = (state_q == EDIT_IDLE) && !fifo_head_valid;
   assign editor_in_body = (state_q == EDIT_BODY);
+  assign editor_prefill_words = prefill_words_q;
 
 endmodule

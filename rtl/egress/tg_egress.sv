@@ -55,6 +55,7 @@ module tg_egress
   logic payload_ready;
   logic editor_idle;
   logic editor_in_body;
+  logic [WORD_CNT_W-1:0] editor_prefill_words;
 
   logic framer_idle;
 
@@ -88,6 +89,7 @@ module tg_egress
   assign fifo_wdata.cut = xbar_egress_beat.cut;
   assign fifo_wdata.src_speed = xbar_egress_beat.src_speed;
   assign fifo_wdata.sof_cycle = xbar_egress_beat.sof_cycle;
+  assign fifo_wdata.prefill_words = xbar_egress_beat.prefill_words;
   assign fifo_wdata.beat = xbar_egress_beat.beat;
 
   always_comb begin
@@ -106,6 +108,7 @@ module tg_egress
       .fifo_head_valid(fifo_head_valid),
       .fifo_room(egress_room),
       .fifo_empty(fifo_empty),
+      .fifo_prefill_words(editor_prefill_words),
       .fifo_eop_held(fifo_eop_held),
       .fifo_prefilled(fifo_prefilled)
   );
@@ -132,7 +135,8 @@ module tg_egress
       .payload(payload),
       .payload_ready(payload_ready),
       .editor_idle(editor_idle),
-      .editor_in_body(editor_in_body)
+      .editor_in_body(editor_in_body),
+      .editor_prefill_words(editor_prefill_words)
   );
 
   tg_framer u_framer (

@@ -21,6 +21,7 @@ module tg_egress_fifo
 
     output logic fifo_room,
     output logic fifo_empty,
+    input logic [WORD_CNT_W-1:0] fifo_prefill_words,
     output logic fifo_eop_held,
     output logic fifo_prefilled
 );
@@ -174,6 +175,6 @@ module tg_egress_fifo
   assign fifo_room = room_history_q[0];
   assign fifo_empty = (occupancy_q == '0);
   assign fifo_eop_held = (eop_count_q != '0);
-  assign fifo_prefilled = (occupancy_q >= OCC_W'(EGRESS_PREFILL_WORDS));
+  assign fifo_prefilled = (occupancy_q >= OCC_W'(fifo_prefill_words));
 
 endmodule

@@ -9,6 +9,7 @@ package tg_egress_pkg;
     logic cut;
     tg_speed_e src_speed;
     logic [CYCLE_W-1:0] sof_cycle;
+    logic [WORD_CNT_W-1:0] prefill_words;
     tg_beat_t beat;
   } tg_egress_entry_t;
 

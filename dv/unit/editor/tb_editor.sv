@@ -24,6 +24,10 @@ module tb_editor;
   logic payload_ready;
   logic editor_idle;
   logic editor_in_body;
+  // The prefill threshold only matters to the FIFO
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WORD_CNT_W-1:0] editor_prefill_words;
+  /* verilator lint_on UNUSEDSIGNAL */
   // One /S/ a frame, as the framer would take it, keeps the departure queue in step
   logic start_taken;
 
@@ -49,7 +53,8 @@ module tb_editor;
       .payload(payload),
       .payload_ready(payload_ready),
       .editor_idle(editor_idle),
-      .editor_in_body(editor_in_body)
+      .editor_in_body(editor_in_body),
+      .editor_prefill_words(editor_prefill_words)
   );
 
   task automatic check(input bit condition, input string message);
