@@ -16,7 +16,9 @@ module tg_egress_chk
     input logic departure_valid,
     input logic [FR_W-1:0] departure_fr,
     input logic patch_departure_valid,
-    input logic [FR_W-1:0] patch_departure_fr
+    input logic [FR_W-1:0] patch_departure_fr,
+    input logic [FR_W-1:0] fr_now,
+    input logic [FR_W-1:0] fr_ahead
 );
 
   // No store while off
@@ -39,6 +41,12 @@ module tg_egress_chk
       patch_departure_fr, 3
   )));
 
+  // The look-ahead time is the time two cycles on
+  a_fr_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) ##FR_AHEAD_CYCLES fr_now == $past(
+      fr_ahead, FR_AHEAD_CYCLES
+  ));
+
 endmodule
 
 bind tg_egress tg_egress_chk u_egress_chk (
@@ -53,5 +61,7 @@ bind tg_egress tg_egress_chk u_egress_chk (
     .departure_valid(departure_valid),
     .departure_fr(departure.fr),
     .patch_departure_valid(u_editor.u_patch.departure_valid),
-    .patch_departure_fr(u_editor.u_patch.departure_fr)
+    .patch_departure_fr(u_editor.u_patch.departure_fr),
+    .fr_now(time_now.fr),
+    .fr_ahead(time_now.fr_ahead)
 );

@@ -1,5 +1,7 @@
 // Assertions on the editor's one-step correction
-module tg_egress_ptp_chk (
+module tg_egress_ptp_chk
+  import tg_pkg::*;
+(
     input logic clk,
     // Assertions sample the reset to disable themselves
     /* verilator lint_off SYNCASYNCNET */
@@ -9,12 +11,26 @@ module tg_egress_ptp_chk (
     input logic payload_valid,
     input logic emit_overlap,
     input logic patch_ready,
+    input logic patch_done,
     input logic [2:0] departure_count_q,
     input logic [2:0] owed_q,
     input logic departure_push,
     input logic departure_pop,
-    input logic captured_q,
-    input logic residence_valid_q
+    input logic old_valid_q,
+    input logic departed_q,
+    input logic own_start,
+    input logic lane8_q,
+    input logic [FR_W-1:0] departure_fr,
+    input logic [FR_W-1:0] frame_fr_q,
+    input logic [FR_W-1:0] held_lane0_q,
+    input logic [FR_W-1:0] held_lane8_q,
+    input logic correction_valid_q,
+    input logic checksum_valid_q,
+    input logic late_valid_q,
+    input logic [63:0] late_correction,
+    input logic [15:0] late_checksum,
+    input logic [63:0] final_correction_q,
+    input logic [15:0] final_checksum_q
 );
 
   localparam int unsigned DEPARTURE_DEPTH = 4;
@@ -39,7 +55,27 @@ module tg_egress_ptp_chk (
 
   a_ready_has_inputs :
   assert property (@(posedge clk) disable iff (!rst_n || editor_flush)
-                   patch_ready |-> (captured_q && residence_valid_q));
+                   patch_done |-> (old_valid_q && departed_q));
+
+  // The residence picked by the strobe matches the departure stamp
+  a_stream_matches_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n || editor_flush)
+                   (own_start ##1 departure_push && departed_q) |->
+                   ((lane8_q ? held_lane8_q : held_lane0_q) == departure_fr - frame_fr_q))
+  else
+    $error(
+        "held residence %h (lane 8 %b), stamp %h less frame %h",
+        lane8_q ? held_lane8_q : held_lane0_q,
+        lane8_q,
+        departure_fr,
+        frame_fr_q
+    );
+
+  // The late sum over the held residence gives the kept result
+  a_final_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || editor_flush)
+                   (correction_valid_q && checksum_valid_q && late_valid_q && old_valid_q) |->
+                   (late_correction == final_correction_q && late_checksum == final_checksum_q));
 
 endmodule
 
@@ -50,10 +86,24 @@ bind tg_editor tg_egress_ptp_chk u_egress_ptp_chk (
     .payload_valid(payload_valid),
     .emit_overlap(emit_overlap),
     .patch_ready(patch_ready),
+    .patch_done(u_patch.correction_ready || u_patch.checksum_ready),
     .departure_count_q(u_patch.departure_count_q),
     .owed_q(u_patch.owed_q),
     .departure_push(u_patch.departure_push),
     .departure_pop(u_patch.departure_pop),
-    .captured_q(u_patch.captured_q),
-    .residence_valid_q(u_patch.residence_valid_q)
+    .old_valid_q(u_patch.old_valid_q),
+    .departed_q(u_patch.departed_q),
+    .own_start(u_patch.own_start),
+    .lane8_q(u_patch.lane8_q),
+    .departure_fr(u_patch.departure_fr),
+    .frame_fr_q(u_patch.frame_fr_q),
+    .held_lane0_q(u_patch.held_lane0_q),
+    .held_lane8_q(u_patch.held_lane8_q),
+    .correction_valid_q(u_patch.correction_valid_q),
+    .checksum_valid_q(u_patch.checksum_valid_q),
+    .late_valid_q(u_patch.late_valid_q),
+    .late_correction(u_patch.late_correction),
+    .late_checksum(u_patch.late_checksum),
+    .final_correction_q(u_patch.final_correction_q),
+    .final_checksum_q(u_patch.final_checksum_q)
 );

@@ -20,6 +20,7 @@ module tg_editor
     input tg_speed_e port_speed,
     input logic [31:0] tx_comp,
     input logic [FR_W-1:0] fr_now,
+    input logic [FR_W-1:0] fr_ahead,
 
     input tg_egress_entry_t fifo_head,
     input logic fifo_head_valid,
@@ -35,6 +36,8 @@ module tg_editor
 
     output logic editor_idle,
     output logic editor_in_body,
+    output logic editor_launch_ok,
+    output logic editor_lane0_ok,
     output logic [WORD_CNT_W-1:0] editor_prefill_words
 );
 
@@ -115,8 +118,12 @@ module tg_editor
   logic patch_live;
   logic patch_frame;
   logic patch_hold;
+  logic correction_ready;
+  logic checksum_ready;
   logic patch_ready;
   logic emit_overlap;
+  logic overlap_correction;
+  logic overlap_checksum;
   logic [OFFSET_W-1:0] correction_last;
   logic [LEN_W-1:0] correction_out;
   logic [LEN_W-1:0] checksum_out;
@@ -391,7 +398,7 @@ module tg_editor
               sop_pending_q <= 1'b1;
               untag_q <= fifo_head.untag;
               beat_count_q <= '0;
-              ptp_on_q <= ptp_enable && (port_speed == SPEED_10G);
+              ptp_on_q <= ptp_enable;
               captured_q <= 1'b0;
               cancel_q <= 1'b0;
               untagged_q <= 1'b0;
@@ -446,12 +453,10 @@ module tg_editor
       .parse(parse)
   );
 
-  // We correct an event message whose correctionField ends by byte 63, at 10G
-  // only. At 25G the checksum word is loaded one to three cycles after /S/,
-  // before the sum can be ready, so those frames leave unchanged rather than
-  // run out of data. Over UDP the checksum must still be in the residue when
-  // the last correctionField byte arrives. Every IPv4 header length that fits
-  // allows this, and the check keeps an odd frame from waiting on itself.
+  // We correct an event message whose correctionField ends by byte 63. Over
+  // UDP the checksum must still be in the residue when the last correctionField
+  // byte arrives. Every IPv4 header length that fits allows this, and the check
+  // keeps an odd frame from waiting on itself.
   assign correction_last = parse.correction_offset + OFFSET_W'(7);
   assign patch_frame = ptp_on_q && parse.ptp_event && !correction_last[OFFSET_W-1] &&
       (!parse.ptp_over_udp || correction_last[3:0] >= 4'd5);
@@ -496,10 +501,16 @@ module tg_editor
     word_end = sent_q + LEN_W'(LANES);
     // A frame that ends before its correctionField is complete is left alone,
     // so its end word cannot wait for a sum that never starts
-    emit_overlap = patch_frame && (patch_live || capture) && (
-        (correction_out < word_end && correction_out + LEN_W'(8) > sent_q) ||
-        (parse.ptp_over_udp && checksum_out < word_end && checksum_out + LEN_W'(2) > sent_q));
+    overlap_correction = patch_frame && (patch_live || capture) &&
+        correction_out < word_end && correction_out + LEN_W'(8) > sent_q;
+    overlap_checksum = patch_frame && (patch_live || capture) && parse.ptp_over_udp &&
+        checksum_out < word_end && checksum_out + LEN_W'(2) > sent_q;
+    emit_overlap = overlap_correction || overlap_checksum;
   end
+
+  // A word waits only for the fields it holds
+  assign patch_ready = (!overlap_correction || correction_ready) &&
+      (!overlap_checksum || checksum_ready);
 
   tg_ptp_patch u_patch (
       .clk(clk),
@@ -513,10 +524,12 @@ module tg_editor
       .port_speed(port_speed),
       .tx_comp(tx_comp),
       .fr_now(fr_now),
+      .fr_ahead(fr_ahead),
       .capture_valid(capture),
       .old_correction(old_correction),
       .old_checksum(old_checksum),
-      .patch_ready(patch_ready),
+      .correction_ready(correction_ready),
+      .checksum_ready(checksum_ready),
       .new_correction(new_correction),
       .new_checksum(new_checksum)
   );
@@ -524,5 +537,17 @@ module tg_editor
   assign editor_idle = (state_q == EDIT_IDLE) && !fifo_head_valid;
   assign editor_in_body = (state_q == EDIT_BODY);
   assign editor_prefill_words = prefill_words_q;
+
+  // A frame that may need correction waits to start until its old values are
+  // held, so the sum for its departure cycle is ready when its /S/ leaves.
+  // Fast-path copies launch on their own cycle and are not held.
+  assign editor_launch_ok = !ptp_on_q || (state_q != EDIT_BODY) || captured_q ||
+      ((beat_count_q >= 3'(PARSE_BEATS)) && !patch_frame);
+
+  // At 25G the second payload word is loaded in the cycle whose strobe takes a
+  // lane-0 /S/, before the sum for that cycle is held, so a frame with
+  // correctionField bytes in that word starts in lane 8
+  assign editor_lane0_ok = !(patch_frame && (port_speed == SPEED_25G) &&
+                             (correction_out < LEN_W'(2 * LANES)));
 
 endmodule

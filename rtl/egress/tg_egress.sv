@@ -55,6 +55,8 @@ module tg_egress
   logic payload_ready;
   logic editor_idle;
   logic editor_in_body;
+  logic editor_launch_ok;
+  logic editor_lane0_ok;
   logic [WORD_CNT_W-1:0] editor_prefill_words;
 
   logic framer_idle;
@@ -125,6 +127,7 @@ module tg_egress
       .port_speed(cfg.speed),
       .tx_comp(cfg.tx_comp),
       .fr_now(time_now.fr),
+      .fr_ahead(time_now.fr_ahead),
       .fifo_head(fifo_head),
       .fifo_head_valid(fifo_head_valid),
       .fifo_pop(fifo_pop),
@@ -136,6 +139,8 @@ module tg_egress
       .payload_ready(payload_ready),
       .editor_idle(editor_idle),
       .editor_in_body(editor_in_body),
+      .editor_launch_ok(editor_launch_ok),
+      .editor_lane0_ok(editor_lane0_ok),
       .editor_prefill_words(editor_prefill_words)
   );
 
@@ -151,8 +156,8 @@ module tg_egress
       .payload_valid(payload_valid),
       .payload(payload),
       .payload_ready(payload_ready),
-      .stored_ready(fifo_eop_held || fifo_prefilled || !editor_in_body),
-      .lane0_allowed(!cfg.ptp_corr || cfg.speed == SPEED_25G),
+      .stored_ready((fifo_eop_held || fifo_prefilled || !editor_in_body) && editor_launch_ok),
+      .lane0_allowed(editor_lane0_ok),
       .pcs_tx_strobe(pcs_tx_strobe),
       .pcs_tx_word(pcs_tx_word),
       .tx_stat_evt(tx_stat_evt),

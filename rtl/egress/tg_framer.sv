@@ -179,9 +179,8 @@ module tg_framer
 
   assign armed_due = armed_q && launch_due(armed_sof_q, armed_speed_q, cycle_now);
 
-  // Lane 0 needs the first eight payload bytes, so only stored frames use it.
-  // A port with PTP correction on starts in lane 8 only, which gives the
-  // editor eight more byte times after /S/ for the correctionField sum.
+  // Lane 0 needs the first eight payload bytes, so only frames from the buffer
+  // use it, and only when the editor allows it for this frame
   assign start_lane0_request = desc_valid_q && !armed_q && stored_ready &&
       head_valid && head.beat.sop && lane0_allowed;
 

@@ -1,9 +1,13 @@
-// One-step transparent clock arithmetic of the egress editor. The free-running
-// departure stamp of each /S/ is formed here and queued in frame order. Once
-// the current frame's stamp and its old correctionField and UDP checksum are
-// known, the residence time (departure stamp less the header's stamp) is added
-// to correctionField in two halves, and the checksum takes the same change
-// modulo 0xFFFF. No add is wider than 33 bits.
+// One-step transparent clock arithmetic of the egress editor. Until /S/ of
+// the current frame leaves, a three-stage pipeline fed with the look-ahead
+// free-running time works out, in every cycle, the new correctionField and UDP
+// checksum the frame would need if /S/ left in that cycle, for both start
+// lanes, and the strobe that takes /S/ keeps that cycle's result. A frame whose
+// old correctionField comes too late for this, or whose /S/ left before the
+// pipeline was full, keeps the residence of its departure instead and finishes
+// in one add two cycles after its old values are known. Its checksum then
+// needs only the carry of that add, found by comparing against a threshold
+// worked out ahead.
 module tg_ptp_patch
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -22,12 +26,14 @@ module tg_ptp_patch
     input tg_speed_e port_speed,
     input logic [31:0] tx_comp,
     input logic [FR_W-1:0] fr_now,
+    input logic [FR_W-1:0] fr_ahead,
 
     input logic capture_valid,
     input logic [63:0] old_correction,
     input logic [15:0] old_checksum,
 
-    output logic patch_ready,
+    output logic correction_ready,
+    output logic checksum_ready,
     output logic [63:0] new_correction,
     output logic [15:0] new_checksum
 );
@@ -35,20 +41,34 @@ module tg_ptp_patch
   localparam int unsigned DEPARTURE_DEPTH = 4;
   localparam int unsigned DEPARTURE_W = $clog2(DEPARTURE_DEPTH + 1);
   localparam int unsigned HALF_FR = FR_W / 2;
+  localparam int unsigned SUM_W = 33;
+  localparam int unsigned HIGH_W = 64 - FR_W;
 
-  // Departure free-running stamp, the same sum as in the departure stamp. The
-  // offsets are registered ahead so it is ready in the cycle after /S/.
-  logic [32:0] offset_lane0_q;
-  logic [32:0] offset_lane8_q;
-  logic [32:0] start_offset;
+  // The stages below assume the look-ahead time leads by two cycles
+  if (FR_AHEAD_CYCLES != 2) begin : g_ahead_check
+    $error("tg_ptp_patch needs a look-ahead of two cycles");
+  end
+
+  // Start offsets
+  logic [SUM_W-1:0] offset_lane0_q;
+  logic [SUM_W-1:0] offset_lane8_q;
+  logic [SUM_W-1:0] start_offset;
+
+  assign start_offset = start_lane8 ? offset_lane8_q : offset_lane0_q;
+
+  always_ff @(posedge clk) begin
+    offset_lane0_q <= SUM_W'(tx_comp);
+    offset_lane8_q <= SUM_W'(tx_comp) +
+        ((port_speed == SPEED_25G) ? SUM_W'(LANE8_TIME_25G) : SUM_W'(LANE8_TIME_10G));
+  end
+
+  // Departure stamp of each /S/, ready in the cycle after it
   logic stamp_half_q;
   logic stamp_carry_q;
   logic [HALF_FR-1:0] stamp_low_q;
   logic [HALF_FR-1:0] stamp_high_q;
   logic departure_valid;
   logic [FR_W-1:0] departure_fr;
-
-  assign start_offset = start_lane8 ? offset_lane8_q : offset_lane0_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,13 +79,10 @@ module tg_ptp_patch
   end
 
   always_ff @(posedge clk) begin
-    offset_lane0_q <= 33'(tx_comp);
-    offset_lane8_q <= 33'(tx_comp) +
-        ((port_speed == SPEED_25G) ? 33'(LANE8_TIME_25G) : 33'(LANE8_TIME_10G));
     if (start_taken) begin
       {stamp_carry_q, stamp_low_q} <= {1'b0, fr_now[HALF_FR-1:0]} +
           {1'b0, start_offset[HALF_FR-1:0]};
-      stamp_high_q <= fr_now[FR_W-1:HALF_FR] + HALF_FR'(start_offset[32:HALF_FR]);
+      stamp_high_q <= fr_now[FR_W-1:HALF_FR] + HALF_FR'(start_offset[SUM_W-1:HALF_FR]);
     end
   end
 
@@ -114,134 +131,240 @@ module tg_ptp_patch
 
   // Frame state
   logic frame_active_q;
+  logic base_valid_q;
+  logic departed_q;
+  logic lane8_q;
+  logic old_valid_q;
   logic [FR_W-1:0] frame_fr_q;
-  logic captured_q;
+  logic [FR_W-1:0] base_lane0_q;
+  logic [FR_W-1:0] base_lane8_q;
   logic [63:0] old_correction_q;
   logic [15:0] old_checksum_q;
+  logic [15:0] old_inverted;
+  logic [HIGH_W-1:0] old_high_next;
 
-  // Residence halves
-  logic residence_start;
-  logic residence_half_q;
-  logic residence_valid_q;
-  logic residence_borrow_q;
-  logic [HALF_FR-1:0] residence_low_q;
-  logic [HALF_FR-1:0] residence_high_q;
-  logic [FR_W-1:0] residence;
+  // Residence of the departure cycle, held once /S/ leaves
+  logic held_valid_q;
+  logic [FR_W-1:0] held_lane0_q;
+  logic [FR_W-1:0] held_lane8_q;
 
-  assign residence_start = frame_active_q && (departure_count_q != '0) && !residence_half_q &&
-      !residence_valid_q;
-  assign residence = {residence_high_q, residence_low_q};
+  // A stream cycle is one in which the current frame's /S/ has not left
+  logic stream;
+  logic own_start;
+  logic stamp_freeze;
 
-  // Correction and checksum stages
-  logic sum_start;
-  logic [2:0] sum_stage_q;
-  logic low_carry_q;
-  logic [31:0] sum_low_q;
-  logic [32:0] sum_high_q;
-  logic [17:0] fold_q;
-  logic wrapped_q;
-  logic [15:0] residence_mod_q;
-  logic [15:0] checksum_q;
-  logic [63:0] correction_q;
-  logic patch_ready_q;
+  assign stream = frame_active_q && !departed_q && (departure_count_q == '0) && !departure_valid;
+  // A start that finds the pipeline empty takes its residence from the time of
+  // its own cycle. Before the frame's base is known it is taken up from the
+  // stamp instead.
+  assign own_start = start_taken && stream && (owed_q == '0) && base_valid_q;
+  assign stamp_freeze = frame_active_q && !departed_q && (departure_count_q != '0);
+  assign old_inverted = ~old_checksum_q;
+  assign old_high_next = old_correction_q[63:FR_W] + 1'b1;
 
-  logic [16:0] fold_once;
-  logic [15:0] residence_mod;
-  logic [15:0] checksum_inverted;
-  logic [17:0] checksum_sum;
-  logic [16:0] checksum_once;
-  logic [15:0] checksum_folded;
-  logic [32:0] high_with_carry;
+  function automatic logic [15:0] fold_residence(input logic [FR_W-1:0] residence);
+    logic [17:0] words;
+    logic [16:0] once;
+    words = 18'(residence[47:32]) + 18'(residence[31:16]) + 18'(residence[15:0]);
+    once  = {1'b0, words[15:0]} + 17'(words[17:16]);
+    return once[15:0] + 16'(once[16]);
+  endfunction
 
-  assign sum_start = residence_valid_q && captured_q && (sum_stage_q == '0) && !patch_ready_q;
-  assign patch_ready = patch_ready_q || sum_stage_q[2];
+  // The field's ones' complement sum grows by the residence modulo 0xFFFF,
+  // less one when the correction wraps past 2^64. A zero checksum means none
+  // and stays zero.
+  function automatic logic [15:0] new_checksum_of(
+      input logic [15:0] checksum, input logic [15:0] inverted, input logic [15:0] residence_mod,
+      input logic wrapped);
+    logic [17:0] sum;
+    logic [16:0] once;
+    logic [15:0] folded;
+    sum = 18'(inverted) + 18'(residence_mod) + (wrapped ? 18'h0_FFFE : 18'h0_0000);
+    once = {1'b0, sum[15:0]} + 17'(sum[17:16]);
+    folded = once[15:0] + 16'(once[16]);
+    if (checksum == 16'h0000) begin
+      return 16'h0000;
+    end else if (folded == 16'hFFFF) begin
+      return 16'hFFFF;
+    end
+    return ~folded;
+  endfunction
 
-  // Ones' complement folds
-  assign fold_once = {1'b0, fold_q[15:0]} + 17'(fold_q[17:16]);
-  assign residence_mod = fold_once[15:0] + 16'(fold_once[16]);
-  assign high_with_carry = sum_high_q + 33'(low_carry_q);
-  assign checksum_inverted = ~old_checksum_q;
-  assign checksum_sum = 18'(checksum_inverted) + 18'(residence_mod_q) +
-      (wrapped_q ? 18'h0_FFFE : 18'h0_0000);
-  assign checksum_once = {1'b0, checksum_sum[15:0]} + 17'(checksum_sum[17:16]);
-  assign checksum_folded = checksum_once[15:0] + 16'(checksum_once[16]);
+  // Stage A: residence for the cycle two ahead, both lanes
+  logic a_valid_q;
+  logic [FR_W-1:0] a_lane0_q;
+  logic [FR_W-1:0] a_lane8_q;
 
+  // Stage B: low sum and residence folds
+  logic b_stream_q;
+  logic b_carry_lane0_q;
+  logic b_carry_lane8_q;
+  logic [FR_W-1:0] b_low_lane0_q;
+  logic [FR_W-1:0] b_low_lane8_q;
+  logic [15:0] b_mod_lane0_q;
+  logic [15:0] b_mod_lane8_q;
+
+  // Stage C: lane, high half and checksum
+  logic c_carry;
+  logic [63:0] c_correction;
+  logic [15:0] c_checksum;
+
+  assign c_carry = start_lane8 ? b_carry_lane8_q : b_carry_lane0_q;
+  assign c_correction = {
+    c_carry ? old_high_next : old_correction_q[63:FR_W], start_lane8 ? b_low_lane8_q : b_low_lane0_q
+  };
+  assign c_checksum = new_checksum_of(
+      old_checksum_q,
+      old_inverted,
+      start_lane8 ? b_mod_lane8_q : b_mod_lane0_q,
+      c_carry && (old_correction_q[63:FR_W] == '1)
+  );
+
+  // Threshold and fold of the held residence
+  logic late_valid_q;
+  logic [FR_W-1:0] late_threshold_q;
+  logic [15:0] late_mod_q;
+
+  // Late sum. The add carries out of 48 bits exactly when the old low bits
+  // reach 2^48 less the residence, so the checksum does not wait for the add.
+  logic [FR_W-1:0] held_residence;
+  logic late_carry;
+  logic late_wrapped;
+  logic [FR_W:0] late_low;
+  logic [63:0] late_correction;
+  logic [15:0] late_checksum_kept;
+  logic [15:0] late_checksum_wrapped;
+  logic [15:0] late_checksum;
+
+  assign held_residence = lane8_q ? held_lane8_q : held_lane0_q;
+  assign late_low = {1'b0, old_correction_q[FR_W-1:0]} + {1'b0, held_residence};
+  assign late_correction = {
+    late_low[FR_W] ? old_high_next : old_correction_q[63:FR_W], late_low[FR_W-1:0]
+  };
+  assign late_carry = (late_threshold_q != '0) && (old_correction_q[FR_W-1:0] >= late_threshold_q);
+  assign late_wrapped = late_carry && (old_correction_q[63:FR_W] == '1);
+  assign late_checksum_kept = new_checksum_of(old_checksum_q, old_inverted, late_mod_q, 1'b0);
+  assign late_checksum_wrapped = new_checksum_of(old_checksum_q, old_inverted, late_mod_q, 1'b1);
+  assign late_checksum = late_wrapped ? late_checksum_wrapped : late_checksum_kept;
+
+  // Result
+  logic correction_valid_q;
+  logic checksum_valid_q;
+  logic [63:0] final_correction_q;
+  logic [15:0] final_checksum_q;
+  logic stream_take;
+  logic late_correction_take;
+  logic late_checksum_take;
+
+  assign stream_take = own_start && b_stream_q;
+  assign late_correction_take = departed_q && held_valid_q && old_valid_q && !correction_valid_q;
+  assign late_checksum_take = late_valid_q && old_valid_q && !checksum_valid_q;
+
+  // Control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_active_q <= 1'b0;
-      captured_q <= 1'b0;
-      residence_half_q <= 1'b0;
-      residence_valid_q <= 1'b0;
-      sum_stage_q <= '0;
-      patch_ready_q <= 1'b0;
+      base_valid_q <= 1'b0;
+      departed_q <= 1'b0;
+      lane8_q <= 1'b0;
+      old_valid_q <= 1'b0;
+      a_valid_q <= 1'b0;
+      held_valid_q <= 1'b0;
+      late_valid_q <= 1'b0;
+      b_stream_q <= 1'b0;
+      correction_valid_q <= 1'b0;
+      checksum_valid_q <= 1'b0;
     end else if (patch_flush || frame_start || frame_end) begin
       frame_active_q <= frame_start && !patch_flush;
-      captured_q <= 1'b0;
-      residence_half_q <= 1'b0;
-      residence_valid_q <= 1'b0;
-      sum_stage_q <= '0;
-      patch_ready_q <= 1'b0;
+      base_valid_q <= 1'b0;
+      departed_q <= 1'b0;
+      lane8_q <= 1'b0;
+      old_valid_q <= 1'b0;
+      a_valid_q <= 1'b0;
+      held_valid_q <= 1'b0;
+      late_valid_q <= 1'b0;
+      b_stream_q <= 1'b0;
+      correction_valid_q <= 1'b0;
+      checksum_valid_q <= 1'b0;
     end else begin
+      base_valid_q <= frame_active_q;
       if (capture_valid) begin
-        captured_q <= 1'b1;
+        old_valid_q <= 1'b1;
       end
-      residence_half_q <= residence_start;
-      if (residence_half_q) begin
-        residence_valid_q <= 1'b1;
+
+      a_valid_q <= stream && base_valid_q;
+      if (own_start) begin
+        departed_q <= 1'b1;
+        lane8_q <= start_lane8;
+        held_valid_q <= 1'b1;
+      end else if (stamp_freeze) begin
+        departed_q   <= 1'b1;
+        held_valid_q <= 1'b1;
+      end else if (!departed_q) begin
+        held_valid_q <= a_valid_q;
       end
-      sum_stage_q <= {sum_stage_q[1:0], sum_start};
-      if (sum_stage_q[2]) begin
-        patch_ready_q <= 1'b1;
+      late_valid_q <= departed_q && held_valid_q;
+
+      b_stream_q   <= !departed_q && a_valid_q && old_valid_q;
+      if (stream_take || late_correction_take) begin
+        correction_valid_q <= 1'b1;
+      end
+      if (stream_take || late_checksum_take) begin
+        checksum_valid_q <= 1'b1;
       end
     end
   end
 
+  // Data path
   always_ff @(posedge clk) begin
     if (frame_start) begin
       frame_fr_q <= frame_fr;
     end
+    base_lane0_q <= FR_W'(offset_lane0_q) - frame_fr_q;
+    base_lane8_q <= FR_W'(offset_lane8_q) - frame_fr_q;
+
     if (capture_valid) begin
       old_correction_q <= old_correction;
       old_checksum_q   <= old_checksum;
     end
 
-    // Residence
-    if (residence_start) begin
-      {residence_borrow_q, residence_low_q} <= {1'b0, departure_q[0][HALF_FR-1:0]} -
-          {1'b0, frame_fr_q[HALF_FR-1:0]};
-      residence_high_q <= departure_q[0][FR_W-1:HALF_FR] - frame_fr_q[FR_W-1:HALF_FR];
-    end
-    if (residence_half_q) begin
-      residence_high_q <= residence_high_q - HALF_FR'(residence_borrow_q);
-    end
+    a_lane0_q <= fr_ahead + base_lane0_q;
+    a_lane8_q <= fr_ahead + base_lane8_q;
 
-    // Stage 1 low half
-    if (sum_start) begin
-      {low_carry_q, sum_low_q} <= {1'b0, old_correction_q[31:0]} + {1'b0, residence[31:0]};
-      sum_high_q <= {1'b0, old_correction_q[63:32]} + 33'(residence[FR_W-1:32]);
-      fold_q <= 18'(residence[47:32]) + 18'(residence[31:16]) + 18'(residence[15:0]);
-    end
+    {b_carry_lane0_q, b_low_lane0_q} <= {1'b0, old_correction_q[FR_W-1:0]} + {1'b0, a_lane0_q};
+    {b_carry_lane8_q, b_low_lane8_q} <= {1'b0, old_correction_q[FR_W-1:0]} + {1'b0, a_lane8_q};
+    b_mod_lane0_q <= fold_residence(a_lane0_q);
+    b_mod_lane8_q <= fold_residence(a_lane8_q);
 
-    // Stage 2 high half and wrap
-    if (sum_stage_q[0]) begin
-      correction_q <= {high_with_carry[31:0], sum_low_q};
-      wrapped_q <= high_with_carry[32];
-      residence_mod_q <= residence_mod;
+    // The stamp already holds the lane offset, so both lanes take it
+    if (stamp_freeze) begin
+      held_lane0_q <= departure_q[0] - frame_fr_q;
+      held_lane8_q <= departure_q[0] - frame_fr_q;
+    end else if (own_start && !held_valid_q) begin
+      held_lane0_q <= fr_now + base_lane0_q;
+      held_lane8_q <= fr_now + base_lane8_q;
+    end else if (!departed_q && !own_start) begin
+      held_lane0_q <= a_lane0_q;
+      held_lane8_q <= a_lane8_q;
     end
+    late_threshold_q <= -held_residence;
+    late_mod_q <= fold_residence(held_residence);
 
-    // Stage 3 checksum. A zero checksum means none and stays zero.
-    if (sum_stage_q[1]) begin
-      if (old_checksum_q == 16'h0000) begin
-        checksum_q <= 16'h0000;
-      end else if (checksum_folded == 16'hFFFF) begin
-        checksum_q <= 16'hFFFF;
-      end else begin
-        checksum_q <= ~checksum_folded;
-      end
+    if (stream_take) begin
+      final_correction_q <= c_correction;
+    end else if (late_correction_take) begin
+      final_correction_q <= late_correction;
+    end
+    if (stream_take) begin
+      final_checksum_q <= c_checksum;
+    end else if (late_checksum_take) begin
+      final_checksum_q <= late_checksum;
     end
   end
 
-  assign new_correction = correction_q;
-  assign new_checksum   = checksum_q;
+  assign correction_ready = correction_valid_q;
+  assign checksum_ready = checksum_valid_q;
+  assign new_correction = final_correction_q;
+  assign new_checksum = final_checksum_q;
 
 endmodule

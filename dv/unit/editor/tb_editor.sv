@@ -1,4 +1,5 @@
-// Editor testbench: frame parse fields against a reference parse of each frame
+// Editor testbench: frame parse fields against a reference parse of each frame,
+// and the transparent clock arithmetic against an independent model
 module tb_editor;
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -24,8 +25,10 @@ module tb_editor;
   logic payload_ready;
   logic editor_idle;
   logic editor_in_body;
-  // The prefill threshold only matters to the FIFO
+  // Launch and lane hints only matter with the correction on
   /* verilator lint_off UNUSEDSIGNAL */
+  logic editor_launch_ok;
+  logic editor_lane0_ok;
   logic [WORD_CNT_W-1:0] editor_prefill_words;
   /* verilator lint_on UNUSEDSIGNAL */
   // One /S/ a frame, as the framer would take it, keeps the departure queue in step
@@ -43,6 +46,7 @@ module tb_editor;
       .port_speed(SPEED_10G),
       .tx_comp(32'd0),
       .fr_now('0),
+      .fr_ahead('0),
       .fifo_head(fifo_head),
       .fifo_head_valid(fifo_head_valid),
       .fifo_pop(fifo_pop),
@@ -54,7 +58,49 @@ module tb_editor;
       .payload_ready(payload_ready),
       .editor_idle(editor_idle),
       .editor_in_body(editor_in_body),
+      .editor_launch_ok(editor_launch_ok),
+      .editor_lane0_ok(editor_lane0_ok),
       .editor_prefill_words(editor_prefill_words)
+  );
+
+  // Transparent clock arithmetic alone
+  logic patch_frame_start;
+  logic [FR_W-1:0] patch_frame_fr;
+  logic patch_frame_end;
+  logic patch_start_taken;
+  logic patch_start_lane8;
+  tg_speed_e patch_speed;
+  logic [31:0] patch_tx_comp;
+  logic [FR_W-1:0] patch_fr_now;
+  logic [FR_W-1:0] patch_fr_ahead;
+  logic patch_capture;
+  logic [63:0] patch_old_correction;
+  logic [15:0] patch_old_checksum;
+  logic patch_ready;
+  logic patch_checksum_ready;
+  logic [63:0] patch_new_correction;
+  logic [15:0] patch_new_checksum;
+
+  tg_ptp_patch u_patch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .patch_flush(1'b0),
+      .frame_start(patch_frame_start),
+      .frame_fr(patch_frame_fr),
+      .frame_end(patch_frame_end),
+      .start_taken(patch_start_taken),
+      .start_lane8(patch_start_lane8),
+      .port_speed(patch_speed),
+      .tx_comp(patch_tx_comp),
+      .fr_now(patch_fr_now),
+      .fr_ahead(patch_fr_ahead),
+      .capture_valid(patch_capture),
+      .old_correction(patch_old_correction),
+      .old_checksum(patch_old_checksum),
+      .correction_ready(patch_ready),
+      .checksum_ready(patch_checksum_ready),
+      .new_correction(patch_new_correction),
+      .new_checksum(patch_new_checksum)
   );
 
   task automatic check(input bit condition, input string message);
@@ -267,6 +313,184 @@ module tb_editor;
     end
   endtask
 
+  // Free-running time with its hidden fraction, 2^-32 ns
+  logic [63:0] patch_clock;
+  localparam logic [63:0] CLOCK_STEP = {24'd0, INCR_NS_RESET, INCR_FRAC_RESET};
+
+  function automatic logic [FR_W-1:0] fr_at(input int unsigned cycles);
+    return FR_W'((patch_clock + 64'(cycles) * CLOCK_STEP) >> 16);
+  endfunction
+
+  // RFC 1624 update of the checksum over the four 16-bit words of the field
+  function automatic logic [15:0] model_checksum(
+      input logic [15:0] checksum, input logic [63:0] old_field, input logic [63:0] new_field);
+    int unsigned sum;
+    logic [15:0] word_value;
+    logic [15:0] result;
+    if (checksum == 16'h0000) return 16'h0000;
+    word_value = ~checksum;
+    sum = 32'(word_value);
+    for (int word = 0; word < 4; word++) begin
+      word_value = ~old_field[word*16+:16];
+      sum += 32'(word_value);
+      sum += 32'(new_field[word*16+:16]);
+    end
+    while (sum > 32'hFFFF) sum = (sum & 32'hFFFF) + (sum >> 16);
+    result = ~16'(sum);
+    return (result == 16'h0000) ? 16'hFFFF : result;
+  endfunction
+
+  // correctionField values around the carries of the sum
+  function automatic logic [63:0] pick_correction(input int kind, input logic [FR_W-1:0] residence);
+    case (kind)
+      0: return 64'($urandom());
+      1: return 64'hFFFF_FFFF_FFFF_FFFF - 64'(residence) + 64'($urandom_range(0, 2)) - 64'd1;
+      2:
+      return {
+        16'($urandom()), 48'hFFFF_FFFF_FFFF - 48'(residence) + 48'($urandom_range(0, 2)) - 48'd1
+      };
+      3: return {$urandom(), 32'hFFFF_FFFF};
+      4: return -64'({$urandom(), $urandom()} >> $urandom_range(1, 40));
+      5: return {$urandom(), $urandom()};
+      default: return 64'hFFFF_FFFF_FFFF_FFFF;
+    endcase
+  endfunction
+
+  function automatic int max_of(input int first, input int second);
+    return (first > second) ? first : second;
+  endfunction
+
+  int patch_trials;
+  int patch_streamed;
+  int patch_frozen;
+  int patch_late;
+
+  // One frame: header at cycle 0, old values at capture_at, /S/ at depart_at
+  // (negative is before the header). The result must equal the model, and be
+  // ready in the cycle after /S/ whenever /S/ comes at least two cycles after
+  // the old values and four after the header. Otherwise, from the second
+  // cycle after the header on, the correctionField must be ready two cycles
+  // after the later of /S/ and the old values, and the checksum three after /S/
+  // or two after the old values. A /S/ before that is taken from its stamp, and
+  // old values that come four cycles later must still be used in two.
+  task automatic patch_trial(input int capture_at, input int depart_at, input int kind);
+    int first;
+    int last;
+    int ready_at;
+    int checksum_at;
+    logic [FR_W-1:0] header_fr;
+    logic [FR_W-1:0] departure;
+    logic [63:0] old_correction;
+    logic [63:0] expected_correction;
+    logic [15:0] expected_checksum;
+    bit lane8;
+    bit streamed;
+
+    patch_speed = ($urandom_range(0, 1) == 1) ? SPEED_25G : SPEED_10G;
+    patch_tx_comp = ($urandom_range(0, 2) == 0) ? 32'd0 : $urandom();
+    lane8 = $urandom_range(0, 1);
+    // Header stamps up to about 1 ms old, sometimes across the 48-bit wrap
+    patch_clock = ($urandom_range(0, 3) == 0) ?
+        64'hFFFF_FFFF_FF00_0000 - 64'($urandom()) : {$urandom(), $urandom()};
+    header_fr = fr_at(0) - FR_W'($urandom_range(0, 1 << 30));
+    departure = fr_at(32'(depart_at + 16)) + FR_W'(patch_tx_comp) +
+        (!lane8 ? '0 : (patch_speed == SPEED_25G) ? FR_W'(LANE8_TIME_25G) : FR_W'(LANE8_TIME_10G));
+    old_correction = pick_correction(kind, departure - header_fr);
+    expected_correction = old_correction + 64'(FR_W'(departure - header_fr));
+    patch_old_checksum = ($urandom_range(0, 7) == 0) ?
+        16'h0000 : ($urandom_range(0, 7) == 0) ? 16'hFFFF : 16'($urandom_range(1, 16'hFFFF));
+    expected_checksum = model_checksum(patch_old_checksum, old_correction, expected_correction);
+    patch_old_correction = old_correction;
+    streamed = (depart_at >= capture_at + 2) && (depart_at >= 4);
+
+    // The offsets are registered from the settings, so these come first
+    repeat (2) @(negedge clk);
+    first = (depart_at < 0) ? depart_at : 0;
+    last = (depart_at > capture_at) ? depart_at : capture_at;
+    ready_at = -1;
+    checksum_at = -1;
+    for (int step = first - 8; step <= last + 12; step++) begin
+      @(negedge clk);
+      if (patch_ready && ready_at < 0 && step > depart_at && step > capture_at) ready_at = step;
+      if (patch_checksum_ready && checksum_at < 0 && step > depart_at && step > capture_at) begin
+        checksum_at = step;
+      end
+      patch_fr_now = fr_at(32'(step + 16));
+      patch_fr_ahead = fr_at(32'(step + 16 + FR_AHEAD_CYCLES));
+      patch_frame_start = (step == 0);
+      patch_frame_fr = header_fr;
+      patch_capture = (step == capture_at);
+      patch_start_taken = (step == depart_at);
+      patch_start_lane8 = (step == depart_at) && lane8;
+      patch_frame_end = 1'b0;
+    end
+    @(negedge clk);
+    patch_frame_start = 1'b0;
+    patch_capture = 1'b0;
+    patch_start_taken = 1'b0;
+    check(ready_at >= 0, $sformatf("no result, capture %0d /S/ %0d", capture_at, depart_at));
+    check(patch_new_correction == expected_correction, $sformatf(
+          "correctionField %016h, model %016h (old %016h, capture %0d, /S/ %0d)",
+          patch_new_correction,
+          expected_correction,
+          old_correction,
+          capture_at,
+          depart_at
+          ));
+    check(patch_new_checksum == expected_checksum, $sformatf(
+          "checksum %04h, model %04h (old %04h, capture %0d, /S/ %0d)",
+          patch_new_checksum,
+          expected_checksum,
+          patch_old_checksum,
+          capture_at,
+          depart_at
+          ));
+    if (streamed) begin
+      check(ready_at == depart_at + 1 && checksum_at == depart_at + 1, $sformatf(
+            "results in cycles %0d and %0d after /S/, expected the next (capture %0d, /S/ %0d)",
+            ready_at - depart_at, checksum_at - depart_at, capture_at, depart_at));
+      patch_streamed++;
+    end else begin
+      patch_frozen++;
+    end
+    if (!streamed && depart_at >= 2) begin
+      check(ready_at == max_of(capture_at + 2, depart_at + 2) &&
+            checksum_at == max_of(capture_at + 2, depart_at + 3), $sformatf(
+            "results in cycles %0d and %0d (capture %0d, /S/ %0d)", ready_at, checksum_at,
+            capture_at, depart_at));
+      patch_late++;
+    end else if (depart_at < 2 && capture_at >= depart_at + 4 && capture_at >= 3) begin
+      check(ready_at == capture_at + 2 && checksum_at == capture_at + 2, $sformatf(
+            "results in cycles %0d and %0d after the old values, expected the second (/S/ %0d)",
+            ready_at - capture_at, checksum_at - capture_at, depart_at));
+      patch_late++;
+    end
+    patch_frame_end = 1'b1;
+    @(negedge clk);
+    patch_frame_end = 1'b0;
+    patch_trials++;
+  endtask
+
+  task automatic run_patch();
+    patch_trials = 0;
+    patch_streamed = 0;
+    patch_frozen = 0;
+    patch_late = 0;
+    for (int round = 0; round < 3; round++) begin
+      for (int kind = 0; kind < 7; kind++) begin
+        for (int capture_at = 1; capture_at <= 9; capture_at++) begin
+          for (int depart_at = -4; depart_at <= 12; depart_at++) begin
+            patch_trial(capture_at, depart_at, kind);
+          end
+        end
+      end
+    end
+    $display("editor: %0d correction trials, %0d from the streamed sum, %0d from the held residence",
+             patch_trials, patch_streamed, patch_frozen);
+    check(patch_streamed > 500 && patch_late > 300, $sformatf(
+          "%0d streamed and %0d late trials", patch_streamed, patch_late));
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -284,9 +508,22 @@ module tb_editor;
     fifo_head = '0;
     payload_ready = 1'b1;
     desc_ready = 1'b1;
+    patch_frame_start = 1'b0;
+    patch_frame_fr = '0;
+    patch_frame_end = 1'b0;
+    patch_start_taken = 1'b0;
+    patch_start_lane8 = 1'b0;
+    patch_speed = SPEED_10G;
+    patch_tx_comp = '0;
+    patch_fr_now = '0;
+    patch_fr_ahead = '0;
+    patch_capture = 1'b0;
+    patch_old_correction = '0;
+    patch_old_checksum = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
+    run_patch();
     for (int frame = 0; frame < FRAMES; frame++) begin
       gap_percent = (frame < FRAMES / 2) ? 0 : 30;
       send_frame();

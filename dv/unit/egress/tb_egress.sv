@@ -118,6 +118,8 @@ module tb_egress;
   logic [FR_W-1:0] frame_departure_fr;
   int ptp_checked;
   int ptp_udp_checked;
+  int ptp_lane0[2];
+  int ptp_lane8[2];
   expect_t expect_queue[$];
   byte unsigned expect_bytes[$];
   tg_tx_evt_t stat_queue[$];
@@ -186,6 +188,7 @@ module tb_egress;
     time_now.ns <= tod_ns;
     time_now.frac <= tod_frac[31:16];
     time_now.fr <= fr_full[63:16];
+    time_now.fr_ahead <= 48'((fr_full + 64'(FR_AHEAD_CYCLES) * {24'd0, INCR_NS_RESET, INCR_FRAC_RESET}) >> 16);
     time_now.cycle <= CYCLE_W'(cycle);
     cfg.tx_comp <= tx_comp;
     advance_time();
@@ -318,13 +321,17 @@ module tb_egress;
     for (int index = 0; index < message_length; index++) frame_bytes.push_back(8'($urandom()));
     frame_bytes[ptp_at]   = {4'($urandom()), 4'(message_type)};
     frame_bytes[ptp_at+1] = {4'($urandom()), 4'd2};
-    // correctionField: small, negative or close to the 64-bit wrap
+    // correctionField: small, negative, close to the 64-bit wrap or with low
+    // words all ones, so the sum carries
     case ($urandom_range(
-        0, 3
+        0, 6
     ))
       0: correction = {32'd0, $urandom()};
       1: correction = {$urandom(), $urandom()};
       2: correction = 64'hFFFF_FFFF_FFFF_FFFF - 64'($urandom_range(0, 1 << 20));
+      3: correction = {16'($urandom()), 48'hFFFF_FFFF_FFFF - 48'($urandom_range(0, 1 << 22))};
+      4: correction = {$urandom(), 32'hFFFF_FFFF};
+      5: correction = -64'($urandom_range(1, 1 << 30));
       default: correction = 64'd0;
     endcase
     for (int index = 0; index < 8; index++) begin
@@ -571,6 +578,8 @@ module tb_egress;
     check(got == expected, $sformatf(
           "correctionField %016h, expected %016h (old %016h)", got, expected, ptp.old_correction));
     ptp_checked++;
+    if (frame_start_lane == 8) ptp_lane8[cfg.speed]++;
+    else ptp_lane0[cfg.speed]++;
     if (!ptp.over_udp) return;
     ptp_udp_checked++;
     for (int index = 0; index < length; index++) frame.push_back(got_bytes[index]);
@@ -777,6 +786,7 @@ module tb_egress;
     tx_comp = ($urandom_range(0, 3) == 0) ? 32'd0 : $urandom();
     if ($test$plusargs("debug"))
       $display("speed %0d/33 phases %0d %0d", strobes, phase_tx, phase_rx);
+    @(posedge clk);
   endtask
 
   task automatic run_stored(input int frames, input tg_trailer_e trailer, input int stall);
@@ -948,6 +958,7 @@ module tb_egress;
     source_stall_percent = 0;
     cfg.ptp_corr <= 1'b1;
     @(posedge clk);
+    check(cfg.ptp_corr, "PTP correction setting not taken");
     // The editor takes the trailer mode at each header, so stored frames keep one
     trailer_mode = tg_trailer_e'($urandom_range(0, 2));
     for (int frame = 0; frame < frames; frame++) begin
@@ -968,6 +979,7 @@ module tb_egress;
     ptp_kind = 0;
     drain();
     cfg.ptp_corr <= 1'b0;
+    if ($test$plusargs("debug")) $display("frames checked so far %0d", frames_checked);
     $display("egress: PTP %s: %0d frames checked, %0d failures%s", label,
              ptp_checked - checked_before, failed - failed_before,
              underrun_seen ? ", ran out of data" : "");
@@ -1009,6 +1021,8 @@ module tb_egress;
     pending_ptp = '{default: 0};
     ptp_checked = 0;
     ptp_udp_checked = 0;
+    ptp_lane0 = '{0, 0};
+    ptp_lane8 = '{0, 0};
     stamps_rolled = 0;
     stamps_lane0 = 0;
     stamps_lane8 = 0;
@@ -1089,13 +1103,22 @@ module tb_egress;
   endtask
 
   task automatic run_ptp_cases();
-    // The 25G cases fail: the design leaves those frames unchanged
-    if ($test$plusargs("ptp_25g")) begin
-      set_speed(20, 0, 0);
-      run_ptp("25G stored Ethernet", 60, 1, 1'b0);
-      run_ptp("25G stored UDP", 60, 2, 1'b0);
-      run_ptp("25G cut Ethernet", 40, 1, 1'b1);
-      run_ptp("25G cut UDP", 40, 2, 1'b1);
+    set_speed(20, 0, 0);
+    run_ptp("25G stored Ethernet", 60, 1, 1'b0);
+    run_ptp("25G stored UDP", 60, 2, 1'b0);
+    run_ptp("25G cut Ethernet", 40, 1, 1'b1);
+    run_ptp("25G cut UDP", 40, 2, 1'b1);
+    set_speed(20, 9, 20);
+    run_ptp("25G mixed, other phases", 80, 0, 1'b0);
+    run_ptp("25G cut mixed, other phases", 60, 0, 1'b1);
+    run_ptp("25G stored, other frames between", 120, 3, 1'b0);
+    // Every phase of the transmit pattern, so /S/ meets each strobe spacing
+    // after the framer is ready
+    for (int phase = 0; phase < 33; phase++) begin
+      set_speed(20, phase, (phase * 7) % 33);
+      run_ptp($sformatf("25G phase %0d", phase), 8, 0, phase % 2 == 1);
+      set_speed(8, phase, (phase * 5) % 33);
+      run_ptp($sformatf("10G phase %0d", phase), 8, 0, phase % 2 == 1);
     end
     set_speed(8, 0, 5);
     run_ptp("10G stored Ethernet", 60, 1, 1'b0);
@@ -1113,6 +1136,20 @@ module tb_egress;
     ptp_truncate = 1'b0;
     check(ptp_checked > 300 && ptp_udp_checked > 100, $sformatf(
           "only %0d PTP frames checked, %0d over UDP", ptp_checked, ptp_udp_checked));
+    // Both start lanes at both speeds with the correction on
+    check(
+        ptp_lane0[SPEED_10G] > 50 && ptp_lane8[SPEED_10G] > 50 && ptp_lane0[SPEED_25G] > 50 &&
+          ptp_lane8[SPEED_25G] > 50,
+        $sformatf(
+        "PTP frames in lanes 0/8: %0d/%0d at 10G, %0d/%0d at 25G",
+        ptp_lane0[SPEED_10G],
+        ptp_lane8[SPEED_10G],
+        ptp_lane0[SPEED_25G],
+        ptp_lane8[SPEED_25G]
+        ));
+    $display("egress: PTP frames in lanes 0/8: %0d/%0d at 10G, %0d/%0d at 25G",
+             ptp_lane0[SPEED_10G], ptp_lane8[SPEED_10G], ptp_lane0[SPEED_25G],
+             ptp_lane8[SPEED_25G]);
   endtask
 
   initial begin
