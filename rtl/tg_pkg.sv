@@ -90,7 +90,7 @@ package tg_pkg;
 
   // Launch rule for bypass and cut-through frames, in cycles after ingress SOF
   localparam int unsigned L_LAUNCH_10G = 12;
-  localparam int unsigned L_LAUNCH_25G = 14;
+  localparam int unsigned L_LAUNCH_25G = 15;
 
   // Egress FIFO: room is asserted while this many words are free beyond
   // all that may be in flight towards it
