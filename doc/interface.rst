@@ -308,13 +308,40 @@ carry no meaning. When it has nothing to send, the port sends /I/ in every
 lane.
 
 Frames leave with the framing above, /S/ in lane 0 or 8 and a new FCS computed
-over the bytes sent. The gap between frames is kept at an average of 12 bytes
-with a deficit idle count. The gap of a frame is the number of lanes from its
-/T/ (included) to the next /S/ (excluded). The deficit ``d`` is 0 after reset
-and after each gap becomes ``max(0, d + 12 - gap)``. It must never exceed 7.
-When the next frame is ready, the framer sends the shortest gap that puts /S/
-in lane 0 or 8 and keeps ``d`` at or below 7, so gaps lie between 5 and 19
-bytes. A gap is longer when the next frame is not ready.
+over the bytes sent.
+
+The gap between frames is kept at an average of 12 bytes with a deficit idle
+count. The gap is the number of lanes from a frame's /T/ (included) to the
+next /S/ (excluded), every lane of an idle word included. The deficit ``d`` is
+0 after reset and after a soft reset or disable of the port, and after each
+gap it becomes ``max(0, d + 12 - gap)``. The framer guarantees:
+
+* every gap is at least ``d + 5``, with ``d`` the deficit before it, so no gap
+  is shorter than 5 bytes and ``d`` never exceeds 7;
+* when the next frame is ready, the gap is the shortest one that puts /S/ in
+  lane 0 or 8 and meets the first rule, which lies between ``d + 5`` and
+  ``d + 12``, so between 5 and 19 bytes;
+* any ``n`` consecutive gaps add up to at least ``12n - 7`` bytes, and ``n``
+  consecutive gaps that all follow the second rule add up to at most
+  ``12n + 7``, so back-to-back frames average 12 bytes.
+
+Because /S/ can only be in lane 0 or 8, the possible gaps after a given /T/
+are 8 apart. A window of 9 to 15 bytes, which the rule with a start every four
+lanes keeps, misses one value modulo 8, so with starts every eight lanes the
+deficit must range over 0 to 7 and the window is ``d + 5`` to ``d + 12``.
+
+A gap is longer than the second rule gives when the next frame is not ready,
+and in these cases, where /S/ goes to lane 8 although lane 0 would do:
+
+* a copy launched on the fast path starts in lane 8 at its launch cycle;
+* a frame read from the buffer starts in lane 0 only once its first word is
+  in the framer;
+* at a 25G port with PTP correction on, a PTPv2 event message over Ethernet
+  (tagged or not) starts in lane 8.
+
+For example, with ``d = 0`` and a frame whose /T/ is in lane 3, the shortest
+gap that meets the first rule and puts /S/ in lane 8 is 5 bytes, and ``d``
+becomes 7. The next gap must then be at least 12 bytes.
 
 A frame that ends in error is stomped. It is sent whole, with every bit of its
 FCS inverted, /E/ in the lane that follows the last FCS byte and /T/ in the
@@ -330,10 +357,13 @@ Launch rule and latency
 Cycle 0 of a frame is the cycle in which its /S/ is valid at the receive pins.
 A copy granted on the fast path, which goes through the bypass, leaves with /S/
 in the first strobe cycle of the egress at or after cycle ``L``, where ``L`` is
-12 for a 10G ingress and 14 for a 25G ingress. A copy read from the buffer,
+12 for a 10G ingress and 15 for a 25G ingress. A copy read from the buffer,
 whether cut through while the frame is still arriving or stored whole, leaves
-once at least 224 words (header included) or its end are in the egress FIFO,
-so its departure cycle is not fixed.
+once at least its prefill threshold (at most 224 words, header included) or its
+end are in the egress FIFO, so its departure cycle is not fixed. With PTP
+correction on at the egress, such a copy also waits until the egress holds its
+old correctionField, or has its first 64 bytes or its end and finds no event
+message to correct.
 
 .. list-table::
    :header-rows: 1
@@ -343,7 +373,7 @@ so its departure cycle is not fixed.
    * - ``L`` at 10G ingress
      - 12 cycles
    * - ``L`` at 25G ingress
-     - 14 cycles
+     - 15 cycles
    * - latency, /S/ in to /S/ taken by the egress PCS model
      - at most 16 cycles (49.6 ns)
 
