@@ -303,15 +303,111 @@ sends, ends the frame with /T/, keeps the average gap at 12 bytes with a
 deficit idle count and starts frames in lane 0 or 8.
 
 A frame that comes through the bypass launches /S/ at the first strobe at or
-after its ingress SOF cycle plus 12 (10G ingress) or 14 (25G ingress). The arbiter sends a
+after its ingress SOF cycle plus 12 (10G ingress) or 15 (25G ingress). The arbiter sends a
 launch notice to the egress in the cycle after a fast-path grant, so the framer
 can put out /S/ before the data arrives. Such a frame starts in lane 8, and the
 preamble in the upper half of the word buys the eight bytes of time that the
 first data word may still need. While a frame is open and its next word has
 not arrived, the framer's output register holds /E/ /T/, so a late word ends
 the frame as bad rather than putting idles inside it. Every frame read from the
-buffer, cut-through or stored, launches once 224 words or its end are in the
-FIFO, so a read that the bypass slows down cannot underrun the framer.
+buffer, cut-through or stored, launches once its own prefill threshold or its
+end are in the FIFO, so a read that the bypass slows down cannot underrun the
+framer. The buffer reader puts the threshold (at most 224 words) on the
+frame's header beat, and the editor keeps it while the frame is in its hands.
+Such a frame starts in lane 0 when the gap allows, because its first word is
+already in the framer.
+
+Transparent clock
+-----------------
+
+The editor corrects PTPv2 event messages at both speeds. The new
+correctionField is the old one plus the residence time, the departure
+free-running stamp less the header's stamp, and the departure stamp is the
+time of the cycle whose strobe takes /S/ plus the lane-8 offset and the port's
+transmit compensation. At 25G the word with correctionField can be loaded in
+the cycle after that strobe, so the sum cannot start at /S/. Instead we work
+it out ahead for every cycle in which /S/ could leave.
+
+Each port gets, besides the time of its current cycle, the free-running time
+of the cycle two ahead (``fr_ahead`` in ``tg_time_t``), which the time
+distribution taps from its source stage. From the frame's header on, a
+three-stage pipeline in ``tg_ptp_patch`` runs every cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work, for a departure in cycle t
+   * - A (cycle t-2)
+     - residence for lane 0 and lane 8: ``fr_ahead`` plus the lane offset and
+       compensation, less the header stamp (48-bit adds)
+   * - B (cycle t-1)
+     - low 48 bits of old correctionField plus residence, with the carry, and
+       the residence folded modulo 0xFFFF, both lanes
+   * - C (cycle t)
+     - lane picked from the /S/ in the output register, high 16 bits
+       incremented by the carry, checksum updated
+
+When the strobe takes the frame's /S/ in cycle t, the result of cycle t is
+kept, and the patched words can leave from cycle t+1. This needs the old
+correctionField by cycle t-2 and the header by cycle t-4.
+
+A UDP checksum changes by the residence modulo 0xFFFF, less one if the
+correctionField wraps past 2\ :sup:`64`, because 2\ :sup:`16` is one modulo
+0xFFFF. So it depends on the old correctionField only through the carry of the
+sum.
+
+Frames read from the buffer meet that condition by construction: with the
+correction on, the framer does not start such a frame until the editor holds
+its old correctionField, or has seen its first four words or its end and found
+nothing to correct. Lane 0 is the one exception at 25G. A lane-0 start takes
+the frame's second payload word in the same cycle as /S/ leaves, so an event
+message over Ethernet, whose correctionField lies in bytes 22 to 33, starts in
+lane 8 at a 25G port with the correction on.
+
+Bypass frames launch on their own cycle, and at 10G their old correctionField
+arrives well after /S/. For these the residence of the departure cycle is held
+(from the pipeline, or from the departure stamp when /S/ left before the
+editor took the header). The correctionField is then one add, and the checksum
+uses the carry found by comparing the old low 48 bits against 2\ :sup:`48`
+less the residence, worked out ahead. Both are ready two cycles after the old
+correctionField reaches the editor. The word holding either field waits in the
+editor until then.
+
+Example: a 10G Sync over UDP through the bypass, untagged, /S/ in lane 8 at
+both ends. /S/ leaves at cycle 12 at the earliest. The checksum (frame bytes
+40 and 41) is in the fourth word of the wire frame, which is loaded for the
+third strobe after /S/, which comes no sooner than cycle 24, so the word must be
+loaded by cycle 23. The old correctionField (bytes 50 to 57) reaches the
+receive pins by cycle 17 at the latest, and the patched words are ready two
+cycles after it reaches the editor. The data path from the receive pins to
+the editor may therefore take at most four cycles. The egress unit test drives
+exactly that delay at every phase of the transmit pattern.
+
+At 25G the bypass words come closer to /S/. A 25G strobe pattern never has
+three strobes in a row, so the second payload word after a lane-8 /S/ in cycle
+``t`` is loaded by cycle ``t+2`` at the earliest and the third by ``t+3``. In
+the ``ptp_timestamp`` case the header reached the editor at cycle 11 or 12,
+the old correctionField of a message over Ethernet at 13 to 15 and over UDP at
+16. With the 25G launch at cycle 14 the patched words of a UDP message were one
+cycle late at some strobe phases, so the launch is at cycle 15:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event (25G, /S/ in lane 8 at both ends)
+     - cycle
+   * - /S/ leaves
+     - ``t`` = 15 or 16
+   * - residence of cycle ``t`` held (from the pipeline or from the time of
+       cycle ``t``, the header being there by ``t-2``)
+     - ``t+1``
+   * - correctionField over Ethernet (second payload word) ready, needed by
+       ``t+2``
+     - by 17
+   * - UDP checksum (third payload word) ready, two cycles after the old field
+       and three after /S/, needed by ``t+3``
+     - 18 or 19
 
 Example: a 64-byte frame through the bypass
 -------------------------------------------
@@ -358,7 +454,8 @@ The PTP update sets the lower bound on that data path. The UDP checksum leaves
 in the third word after /S/, 12 cycles later at 10G, and depends on the old
 correctionField, which reaches the receive pins in the fifth word, at cycle 17
 at the latest. So the bypass from receive pins to transmit output register may
-take at most seven cycles, with the checksum update folded into the last stage.
+take at most seven cycles, including the two cycles of the late sum described
+under `Transparent clock`_.
 
 Latency budget
 --------------
@@ -383,7 +480,8 @@ Latency budget
 
 10G strobes are four or five cycles apart, so /S/ must be ready by cycle 12 to
 leave by cycle 16. At 25G strobes are one or two cycles apart, and the launch
-at cycle 14 leaves by cycle 15.
+at cycle 15 leaves by cycle 16. The 25G launch waits until cycle 15, not 14,
+for the transparent clock (see `Transparent clock`_).
 
 Example: a multicast frame to idle and busy egresses
 ----------------------------------------------------
