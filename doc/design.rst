@@ -289,9 +289,11 @@ Egress
 The order is crossbar, egress FIFO, editor, framer. Putting the editor after
 the FIFO lets the PTP update use the real departure time.
 
-The egress FIFO holds 256 words. It asserts room while at least 8 words are
-free beyond all that can still be in flight, and the round trip from room to a
-source and back through the crossbar is at most six cycles. Bypass beats are
+The egress FIFO holds 512 words, in twelve 128 x 64 register-file macros, so
+a frame read from the buffer can wait for a prefill threshold of up to 448
+words. It asserts room while at least 8 words are free beyond all that can
+still be in flight, and the round trip from room to a source and back through
+the crossbar is at most six cycles. Bypass beats are
 not paced by room, because the egress drains at least as fast as the ingress
 fills.
 
@@ -312,7 +314,7 @@ not arrived, the framer's output register holds /E/ /T/, so a late word ends
 the frame as bad rather than putting idles inside it. Every frame read from the
 buffer, cut-through or stored, launches once its own prefill threshold or its
 end are in the FIFO, so a read that the bypass slows down cannot underrun the
-framer. The buffer reader puts the threshold (at most 224 words) on the
+framer. The buffer reader puts the threshold (at most 448 words) on the
 frame's header beat, and the editor keeps it while the frame is in its hands.
 Such a frame starts in lane 0 when the gap allows, because its first word is
 already in the framer.

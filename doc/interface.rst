@@ -359,7 +359,7 @@ A copy granted on the fast path, which goes through the bypass, leaves with /S/
 in the first strobe cycle of the egress at or after cycle ``L``, where ``L`` is
 12 for a 10G ingress and 15 for a 25G ingress. A copy read from the buffer,
 whether cut through while the frame is still arriving or stored whole, leaves
-once at least its prefill threshold (at most 224 words, header included) or its
+once at least its prefill threshold (at most 448 words, header included) or its
 end are in the egress FIFO, so its departure cycle is not fixed. With PTP
 correction on at the egress, such a copy also waits until the egress holds its
 old correctionField, or has its first 64 bytes or its end and finds no event

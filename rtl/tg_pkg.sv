@@ -97,8 +97,8 @@ package tg_pkg;
   localparam int unsigned EGRESS_ROOM_WORDS = 8;
   // A frame read from the buffer launches once its prefill_words (set by the
   // reader per frame, at most this many) or its end are in the egress FIFO
-  localparam int unsigned EGRESS_FIFO_WORDS = 256;
-  localparam int unsigned EGRESS_PREFILL_WORDS = 224;
+  localparam int unsigned EGRESS_FIFO_WORDS = 512;
+  localparam int unsigned EGRESS_PREFILL_WORDS = 448;
 
   // Port speed
   typedef enum logic {

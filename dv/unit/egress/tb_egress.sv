@@ -415,6 +415,8 @@ module tb_egress;
     beat.cut = cut;
     beat.src_speed = (strobes_per_33 == 20) ? SPEED_25G : SPEED_10G;
     beat.sof_cycle = CYCLE_W'(sof);
+    // The buffer reader's largest threshold; the bypass ignores it
+    beat.prefill_words = WORD_CNT_W'(EGRESS_PREFILL_WORDS);
     beat.beat.hdr = 1'b1;
     beat.beat.nbytes = 5'd16;
     beat.beat.data = DATA_W'(header);
@@ -550,7 +552,9 @@ module tb_egress;
   bit have_term;
   int dic_misses;
   int dic_gaps;
-  // The source keeps the FIFO full once it has filled
+  // While the FIFO holds two of the longest paced frames, the next frame is
+  // whole in it, so every gap is the deficit idle count's
+  localparam int unsigned FILLED_WORDS = 192;
   bit fifo_filled;
 
   // PCS monitor
@@ -670,7 +674,7 @@ module tb_egress;
   always @(posedge clk) begin
     if (rst_n) begin
       if (tx_stat_evt.valid) stat_queue.push_back(tx_stat_evt);
-      if (u_dut.u_fifo.occupancy_q >= 10'(EGRESS_FIFO_WORDS - 64)) fifo_filled = 1'b1;
+      fifo_filled = (u_dut.u_fifo.occupancy_q >= FILLED_WORDS);
       if (u_dut.u_framer.abort_now) underrun_seen = 1'b1;
       if (pcs_tx_strobe) begin
         for (int lane = 0; lane < 16; lane++) begin
@@ -799,17 +803,15 @@ module tb_egress;
       err = ($urandom_range(0, 9) == 0);
       // Jumbo frames wait for the prefill, so they join only the paced runs
       send_stored(pick_length(stall != 0), $urandom_range(0, 1), $urandom_range(0, 1), err);
-      if (frame == 0) begin
-        dic_exact   = (stall == 0);
-        fifo_filled = 1'b0;
-      end
+      if (frame == 0) dic_exact = (stall == 0);
       while (paced_queue.size() > 600) @(posedge clk);
     end
     while (paced_queue.size() != 0) @(posedge clk);
-    dic_exact = 1'b0;
     drain();
+    dic_exact = 1'b0;
     if (stall == 0) begin
-      check(dic_gaps > frames / 2, "too few back-to-back gaps");
+      check(dic_gaps > frames / 2, $sformatf(
+            "too few back-to-back gaps: %0d of %0d frames", dic_gaps, frames));
       check(dic_misses == 0, $sformatf(
             "%0d of %0d gaps longer than the deficit idle count allows", dic_misses, dic_gaps));
     end
