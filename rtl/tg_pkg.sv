@@ -56,6 +56,12 @@ package tg_pkg;
   localparam int unsigned STREAMS = 4;
   localparam int unsigned STREAM_W = 2;
 
+  // Read budget of an ingress, in units of 2.5 Gb/s
+  localparam int unsigned RATE_W = 4;
+  localparam logic [RATE_W-1:0] READ_BUDGET = 4'd15;
+  localparam logic [RATE_W-1:0] RATE_10G = 4'd4;
+  localparam logic [RATE_W-1:0] RATE_25G = 4'd10;
+
   // Tables
   localparam int unsigned VID_W = 12;
   localparam int unsigned VLANS = 4096;

@@ -50,6 +50,7 @@ rtl/ibm/tg_ibm_writer.sv
 rtl/arb/tg_arb_accept.sv
 rtl/arb/tg_arb_fast.sv
 rtl/arb/tg_arb_grant.sv
+rtl/arb/tg_arb_request.sv
 rtl/arb/tg_arbiter.sv
 rtl/arb/tg_rr_pick.sv
 

@@ -1,22 +1,10 @@
-// Crossbar arbiter. The normal path is a three-stage request, grant and
-// accept pipeline (iSLIP with one iteration) whose accept stage is the
-// only place, besides the fast path, where egresses and streams are
-// taken. The fast path decides in the cycle of the request and wins any
-// egress or ingress the accept stage wants in that cycle. Grants,
-// launches and connections leave from registers.
-//
-// Round bound. Call a round of egress e a cycle in which e holds a grant
-// at the accept stage, is still free, is not taken by the fast path, and
-// the ingress it granted accepts some normal grant. While the requests at
-// e stay asserted, their ingresses keeping a free stream and read budget,
-// e keeps granting the same ingress j until j accepts e.
-// j accepts unicast at least every other round (class alternation) and
-// its unicast pointer reaches e within N unicast accepts, or it accepts
-// e's speed set within two multicast accepts, so e passes j within 2N
-// rounds. At most N - 1 ingresses sit between e's pointer and a waiting
-// ingress, and none of them is granted twice before it, so a waiting head
-// is granted within 2 * N * N rounds (N = NUM_XPORTS, 2178 for 33 ports)
-// and within N - 1 accepted grants of e to other ingresses.
+// Crossbar arbiter. The normal path is a pipeline of request masking, a
+// round-robin grant per egress and an accept per ingress (iSLIP with one
+// iteration), each in its own register stage, and an ingress that has to
+// refuse a copy reserves its next stream and budget for one copy in turn.
+// The fast path decides in the cycle of its request and wins any egress or
+// ingress the accept stage wants in that cycle. Releases only clear the busy
+// registers, and grants, launches and connections leave from registers.
 module tg_arbiter
   import tg_pkg::*;
 (
@@ -37,42 +25,60 @@ module tg_arbiter
     output tg_launch_t arb_egress_launch[NUM_XPORTS]
 );
 
-  // Rates in units of 2.5 Gb/s
-  localparam int unsigned RATE_W = 4;
-  localparam logic [RATE_W-1:0] READ_BUDGET = 4'd15;
-  localparam logic [RATE_W-1:0] RATE_10G = 4'd4;
-  localparam logic [RATE_W-1:0] RATE_25G = 4'd10;
-
   // The CPU egress stays closed this long after a release so that the
   // last beats of the previous frame, still in the crossbar, show in
   // cpu_room_words before the next room check is sampled.
   localparam int unsigned CPU_HOLD_CYCLES = 4;
   localparam int unsigned CPU_HOLD_W = $clog2(CPU_HOLD_CYCLES + 1);
 
+  // Local copies of the settings, one cycle behind the switch's own, so
+  // that the wide masks do not load the switch-wide registers. The accept
+  // stage and the fast path use the enable map as it is, because a stopped
+  // port must get no grant at once.
+  logic [NUM_XPORTS-1:0] speed_map_q;
+  logic [NUM_XPORTS-1:0] enable_map_q;
+
   // Egress state
   logic [NUM_XPORTS-1:0] egress_busy_q;
   logic [NUM_XPORTS-1:0] egress_release;
-  logic [NUM_XPORTS-1:0] egress_open;
+  logic [NUM_XPORTS-1:0] egress_usable;
   logic [NUM_XPORTS-1:0] egress_commit;
   logic [NUM_XPORTS-1:0] egress_accept;
+  logic [NUM_XPORTS-1:0] grant_held_q;
   logic [CPU_HOLD_W-1:0] cpu_hold_q;
 
   // Ingress state
   logic [STREAMS-1:0] stream_busy_q[NUM_XPORTS];
   logic [RATE_W-1:0] stream_rate_q[NUM_XPORTS][STREAMS];
   logic [RATE_W-1:0] ingress_rate_q[NUM_XPORTS];
-  logic [NUM_XPORTS-1:0] ingress_stream_free;
+  logic [NUM_XPORTS-1:0] ingress_one_free;
+  logic [NUM_XPORTS-1:0] ingress_two_free;
   logic [STREAM_W-1:0] ingress_stream_pick[NUM_XPORTS];
-  logic [NUM_XPORTS-1:0] ingress_fits_slow;
-  logic [NUM_XPORTS-1:0] ingress_fits_fast;
 
-  // Pipeline
+  // Request stage
+  logic [NUM_XPORTS-1:0] uc_allow[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] mc_allow[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] fast_stream_ok;
   logic [NUM_XPORTS-1:0] req_uc_q[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] req_mc_q[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] reserve_valid_q;
+  logic [NUM_XPORTS-1:0] reserve_mc_q;
+  logic [NUM_XPORTS-1:0] reserve_map_q[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] reserve_fast;
+  logic [NUM_XPORTS-1:0] reserve_ok;
+  logic [NUM_XPORTS-1:0] reserve_start;
+  logic [NUM_XPORTS-1:0] reserve_ready;
+
+  // Grant and accept stages
   logic [NUM_XPORTS-1:0] grant_q[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] grant_any_q;
   logic [NUM_XPORTS-1:0] accept_valid;
   logic [NUM_XPORTS-1:0] accept_mc;
+  logic [NUM_XPORTS-1:0] accept_rate_fast;
+  logic [NUM_XPORTS-1:0] accept_cpu;
   logic [NUM_XPORTS-1:0] accept_map[NUM_XPORTS];
+
+  // Fast path
   logic [NUM_XPORTS-1:0] fast_grant;
   logic [NUM_XPORTS-1:0] fast_grant_map[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] fast_taken;
@@ -81,24 +87,37 @@ module tg_arbiter
   // Commit
   logic [NUM_XPORTS-1:0] commit_valid;
   logic [NUM_XPORTS-1:0] commit_map[NUM_XPORTS];
-  logic [RATE_W-1:0] commit_rate[NUM_XPORTS];
   logic [PORT_W-1:0] egress_commit_src[NUM_XPORTS];
   logic [STREAM_W-1:0] egress_commit_stream[NUM_XPORTS];
 
-  // Ingress streams and budget
-  always_comb begin
-    for (int i = 0; i < NUM_XPORTS; i++) begin
-      ingress_stream_free[i] = ~&stream_busy_q[i];
-      ingress_stream_pick[i] = '0;
-      for (int s = STREAMS - 1; s >= 0; s--) begin
-        if (!stream_busy_q[i][s]) ingress_stream_pick[i] = STREAM_W'(s);
-      end
-      ingress_fits_slow[i] = ingress_rate_q[i] <= READ_BUDGET - RATE_10G;
-      ingress_fits_fast[i] = ingress_rate_q[i] <= READ_BUDGET - RATE_25G;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      speed_map_q  <= '1;
+      enable_map_q <= '0;
+    end else begin
+      speed_map_q  <= egress_fast_map;
+      enable_map_q <= egress_enable_map;
     end
   end
 
-  // Egresses released this cycle
+  // Free streams per ingress
+  always_comb begin
+    for (int i = 0; i < NUM_XPORTS; i++) begin
+      int unsigned free_count;
+      free_count = 0;
+      ingress_stream_pick[i] = '0;
+      for (int s = STREAMS - 1; s >= 0; s--) begin
+        if (!stream_busy_q[i][s]) begin
+          ingress_stream_pick[i] = STREAM_W'(s);
+          free_count = free_count + 1;
+        end
+      end
+      ingress_one_free[i] = free_count >= 1;
+      ingress_two_free[i] = free_count >= 2;
+    end
+  end
+
+  // Release decode, which only clears busy egresses
   always_comb begin
     for (int e = 0; e < NUM_XPORTS; e++) begin
       egress_release[e] = 1'b0;
@@ -111,40 +130,55 @@ module tg_arbiter
     end
   end
 
-  // The grant stage may take an egress released in this cycle, because
-  // the accept stage a cycle later sees it free. This puts the release
-  // decode in front of the grant round-robin, which is the longest
-  // path of the grant stage. The CPU egress waits out its hold instead.
   always_comb begin
-    egress_open = (~egress_busy_q | egress_release) & egress_enable_map;
-    egress_open[CPU_PORT] = !egress_busy_q[CPU_PORT] && (cpu_hold_q == '0) &&
-        egress_enable_map[CPU_PORT];
+    egress_usable = egress_enable_map & ~egress_busy_q;
+    if (cpu_hold_q != '0) begin
+      egress_usable[CPU_PORT] = 1'b0;
+    end
   end
+
+  tg_arb_request u_request (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ibm_arb_req(ibm_arb_req),
+      .arb_ibm_grant(arb_ibm_grant),
+      .speed_map_q(speed_map_q),
+      .enable_map_q(enable_map_q),
+      .cpu_room_words(cpu_room_words),
+      .ingress_one_free(ingress_one_free),
+      .ingress_two_free(ingress_two_free),
+      .ingress_rate_q(ingress_rate_q),
+      .uc_allow(uc_allow),
+      .mc_allow(mc_allow),
+      .fast_stream_ok(fast_stream_ok),
+      .req_uc_q(req_uc_q),
+      .req_mc_q(req_mc_q),
+      .reserve_valid_q(reserve_valid_q),
+      .reserve_mc_q(reserve_mc_q),
+      .reserve_map_q(reserve_map_q),
+      .reserve_fast(reserve_fast),
+      .reserve_ok(reserve_ok),
+      .reserve_start(reserve_start)
+  );
 
   tg_arb_grant u_grant (
       .clk(clk),
       .rst_n(rst_n),
-      .ibm_arb_req(ibm_arb_req),
-      .egress_fast_map(egress_fast_map),
-      .egress_enable_map(egress_enable_map),
-      .cpu_room_words(cpu_room_words),
-      .ingress_stream_free(ingress_stream_free),
-      .ingress_fits_slow(ingress_fits_slow),
-      .ingress_fits_fast(ingress_fits_fast),
-      .egress_open(egress_open),
-      .egress_accept(egress_accept),
       .req_uc_q(req_uc_q),
       .req_mc_q(req_mc_q),
-      .grant_q(grant_q)
+      .egress_accept(egress_accept),
+      .grant_q(grant_q),
+      .grant_any_q(grant_any_q)
   );
 
   tg_arb_fast u_fast (
       .ibm_arb_fast_req(ibm_arb_fast_req),
-      .egress_fast_map(egress_fast_map),
+      .speed_map_q(speed_map_q),
       .egress_enable_map(egress_enable_map),
       .egress_idle_map(egress_idle_map),
-      .egress_busy(egress_busy_q),
-      .ingress_stream_free(ingress_stream_free),
+      .egress_busy_q(egress_busy_q),
+      .grant_held_q(grant_held_q),
+      .fast_stream_ok(fast_stream_ok),
       .fast_grant(fast_grant),
       .fast_grant_map(fast_grant_map),
       .fast_taken(fast_taken),
@@ -157,32 +191,43 @@ module tg_arbiter
       .grant_q(grant_q),
       .req_uc_q(req_uc_q),
       .req_mc_q(req_mc_q),
-      .egress_fast_map(egress_fast_map),
-      .egress_enable_map(egress_enable_map),
-      .egress_busy(egress_busy_q),
-      .ingress_stream_free(ingress_stream_free),
-      .ingress_fits_slow(ingress_fits_slow),
-      .ingress_fits_fast(ingress_fits_fast),
+      .egress_usable(egress_usable),
+      .speed_map_q(speed_map_q),
+      .uc_allow(uc_allow),
+      .mc_allow(mc_allow),
+      .reserve_valid_q(reserve_valid_q),
+      .reserve_mc_q(reserve_mc_q),
+      .reserve_map_q(reserve_map_q),
+      .reserve_fast(reserve_fast),
+      .reserve_ok(reserve_ok),
       .fast_grant(fast_grant),
       .fast_taken(fast_taken),
       .accept_valid(accept_valid),
       .accept_mc(accept_mc),
+      .accept_rate_fast(accept_rate_fast),
+      .accept_cpu(accept_cpu),
       .accept_map(accept_map)
   );
+
+  // The reserved copy holds a stream and budget, and requests
+  always_comb begin
+    for (int i = 0; i < NUM_XPORTS; i++) begin
+      reserve_ready[i] = reserve_valid_q[i] &&
+          ((reserve_map_q[i] & (reserve_mc_q[i] ? req_mc_q[i] : req_uc_q[i])) != '0);
+    end
+  end
 
   // Commit per ingress, fast path first
   always_comb begin
     for (int i = 0; i < NUM_XPORTS; i++) begin
       commit_valid[i] = fast_grant[i] || accept_valid[i];
-      commit_map[i]   = fast_grant[i] ? fast_grant_map[i] : (accept_valid[i] ? accept_map[i] : '0);
-      if (fast_grant[i] || commit_map[i][CPU_PORT]) begin
-        commit_rate[i] = '0;
-      end else if (|(commit_map[i] & egress_fast_map)) begin
-        commit_rate[i] = RATE_25G;
+      if (fast_grant[i]) begin
+        commit_map[i] = fast_grant_map[i];
+      end else if (accept_valid[i]) begin
+        commit_map[i] = accept_map[i];
       end else begin
-        commit_rate[i] = RATE_10G;
+        commit_map[i] = '0;
       end
-      if (!commit_valid[i]) commit_rate[i] = '0;
     end
   end
 
@@ -204,17 +249,19 @@ module tg_arbiter
     end
   end
 
-  // Egress state and connections
+  // Egress state and connections. A connection outlives its release by one
+  // cycle, for the last beat still on its way into the crossbar.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egress_busy_q <= '0;
+      grant_held_q  <= '0;
       for (int e = 0; e < NUM_XPORTS; e++) begin
         arb_xbar_conn[e] <= '0;
       end
     end else begin
       egress_busy_q <= (egress_busy_q & ~egress_release) | egress_commit;
+      grant_held_q  <= grant_any_q;
       for (int e = 0; e < NUM_XPORTS; e++) begin
-        // A connection outlives its release by one cycle
         arb_xbar_conn[e].valid <= egress_busy_q[e] || egress_commit[e];
         if (egress_commit[e]) begin
           arb_xbar_conn[e].src_port <= egress_commit_src[e];
@@ -239,33 +286,63 @@ module tg_arbiter
     logic [STREAMS-1:0] stream_release;
     logic [STREAMS-1:0] stream_take;
     logic [ RATE_W-1:0] release_rate;
+    logic [ RATE_W-1:0] rate_base;
+    logic [ RATE_W-1:0] rate_plus_slow;
+    logic [ RATE_W-1:0] rate_plus_fast;
+    logic [ RATE_W-1:0] commit_rate;
 
     always_comb begin
-      stream_release = '0;
-      stream_take = '0;
       release_rate = '0;
       for (int s = 0; s < STREAMS; s++) begin
         stream_release[s] = ibm_arb_release[i].valid &&
             (ibm_arb_release[i].stream == STREAM_W'(s)) && stream_busy_q[i][s];
         stream_take[s] = commit_valid[i] && (ingress_stream_pick[i] == STREAM_W'(s));
-        if (stream_release[s]) release_rate = stream_rate_q[i][s];
+        if (stream_release[s]) begin
+          release_rate = stream_rate_q[i][s];
+        end
+      end
+    end
+
+    // The sums are formed ahead of the accept, which only selects one
+    always_comb begin
+      rate_base = ingress_rate_q[i] - release_rate;
+      rate_plus_slow = rate_base + RATE_10G;
+      rate_plus_fast = rate_base + RATE_25G;
+      if (!accept_valid[i] || accept_cpu[i]) begin
+        commit_rate = '0;
+      end else if (accept_rate_fast[i]) begin
+        commit_rate = RATE_25G;
+      end else begin
+        commit_rate = RATE_10G;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        stream_busy_q[i]  <= '0;
-        ingress_rate_q[i] <= '0;
-        for (int s = 0; s < STREAMS; s++) begin
-          stream_rate_q[i][s] <= '0;
-        end
+        stream_busy_q[i] <= '0;
       end else begin
         stream_busy_q[i] <= (stream_busy_q[i] & ~stream_release) | stream_take;
-        if (commit_valid[i] || (|stream_release)) begin
-          ingress_rate_q[i] <= ingress_rate_q[i] - release_rate + commit_rate[i];
-        end
-        for (int s = 0; s < STREAMS; s++) begin
-          if (stream_take[s]) stream_rate_q[i][s] <= commit_rate[i];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ingress_rate_q[i] <= '0;
+      end else if (commit_rate == RATE_25G) begin
+        ingress_rate_q[i] <= rate_plus_fast;
+      end else if (commit_rate == RATE_10G) begin
+        ingress_rate_q[i] <= rate_plus_slow;
+      end else begin
+        ingress_rate_q[i] <= rate_base;
+      end
+    end
+
+    for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stream_rate_q[i][s] <= '0;
+        end else if (stream_take[s]) begin
+          stream_rate_q[i][s] <= commit_rate;
         end
       end
     end

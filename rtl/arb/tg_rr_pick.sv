@@ -29,7 +29,9 @@ module tg_rr_pick #(
 
     grant_index = '0;
     for (int k = 0; k < WIDTH; k++) begin
-      if (grant[k]) grant_index = grant_index | INDEX_W'(k);
+      if (grant[k]) begin
+        grant_index = grant_index | INDEX_W'(k);
+      end
     end
   end
 

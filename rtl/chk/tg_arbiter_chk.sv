@@ -11,8 +11,6 @@ module tg_arbiter_chk
     input logic clk,
     input logic rst_n,
 
-    input logic [NUM_XPORTS-1:0] egress_fast_map,
-    input logic [NUM_XPORTS-1:0] egress_enable_map,
     input logic [NUM_XPORTS-1:0] egress_idle_map,
     input logic [WORD_CNT_W-1:0] cpu_room_words,
     input tg_arb_req_t ibm_arb_req[NUM_XPORTS],
@@ -20,48 +18,72 @@ module tg_arbiter_chk
     input tg_release_t ibm_arb_release[NUM_XPORTS],
     input tg_xconn_t arb_xbar_conn[NUM_XPORTS],
 
+    input logic [NUM_XPORTS-1:0] egress_enable_map,
+    input logic [NUM_XPORTS-1:0] speed_map_q,
+    input logic [NUM_XPORTS-1:0] enable_map_q,
     input logic [NUM_XPORTS-1:0] egress_busy_q,
     input logic [NUM_XPORTS-1:0] egress_commit,
     input logic [NUM_XPORTS-1:0] egress_accept,
     input logic [NUM_XPORTS-1:0] fast_taken,
-    input logic [NUM_XPORTS-1:0] accept_valid,
     input logic [NUM_XPORTS-1:0] commit_map[NUM_XPORTS],
     input logic [STREAMS-1:0] stream_busy_q[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] grant_q[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] req_uc_q[NUM_XPORTS],
-    input logic [NUM_XPORTS-1:0] req_mc_q[NUM_XPORTS]
+    input logic [NUM_XPORTS-1:0] req_mc_q[NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] reserve_valid_q,
+    input logic [NUM_XPORTS-1:0] reserve_map_q[NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] reserve_start,
+    input logic [NUM_XPORTS-1:0] reserve_ready
 );
 
-  localparam int unsigned ROUND_BOUND = 2 * NUM_XPORTS * NUM_XPORTS;
+  // Bounds of the interface specification, section Arbitration bound
+  localparam int unsigned ROUND_BOUND = 2 * NUM_PORTS;
+  localparam int unsigned EGRESS_BOUND = NUM_XPORTS;
+  localparam longint unsigned WAIT_BOUND = longint'(ROUND_BOUND) *
+      (longint'(STREAM_CYCLES_MAX) + longint'(NUM_XPORTS) *
+       (longint'(STREAM_CYCLES_MAX) + longint'(NUM_XPORTS) * longint'(2 * NUM_XPORTS + 8)));
+
   localparam int unsigned ROUND_W = $clog2(ROUND_BOUND + 2);
-  localparam int unsigned SERVICE_W = PORT_W + 1;
+  localparam int unsigned EGRESS_W = $clog2(EGRESS_BOUND + 2);
+  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
   localparam int unsigned AGE_W = $clog2(STREAM_CYCLES_MAX + 2);
-  localparam int unsigned RATE_W = 7;
-  localparam logic [RATE_W-1:0] READ_BUDGET = 7'd15;
-  localparam logic [RATE_W-1:0] RATE_10G = 7'd4;
-  localparam logic [RATE_W-1:0] RATE_25G = 7'd10;
+  localparam int unsigned SUM_W = 7;
+  localparam int unsigned CLASSES = 2;
 
   // Stream and rate shadow
   logic [STREAMS-1:0] shadow_busy_q[NUM_XPORTS];
-  logic [RATE_W-1:0] shadow_rate_q[NUM_XPORTS][STREAMS];
+  logic [SUM_W-1:0] shadow_rate_q[NUM_XPORTS][STREAMS];
   logic [AGE_W-1:0] stream_age_q[NUM_XPORTS][STREAMS];
   logic [STREAMS-1:0] stream_take[NUM_XPORTS];
   logic [STREAMS-1:0] stream_drop[NUM_XPORTS];
-  logic [RATE_W-1:0] grant_rate[NUM_XPORTS];
-  logic [RATE_W-1:0] shadow_rate_sum[NUM_XPORTS];
-  logic [NUM_XPORTS-1:0] fast_map_q;
+  logic [SUM_W-1:0] grant_rate[NUM_XPORTS];
+  logic [SUM_W-1:0] shadow_rate_sum[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] speed_seen_q;
   logic [NUM_XPORTS-1:0] cpu_fit;
-  logic [NUM_XPORTS-1:0] cpu_fit_q[2];
+  logic [NUM_XPORTS-1:0] cpu_fit_q[3];
 
-  // Round and service counts
-  logic [NUM_XPORTS-1:0] req_wait_q[NUM_XPORTS];
-  logic [ROUND_W-1:0] rounds_q[NUM_XPORTS][NUM_XPORTS];
-  logic [SERVICE_W-1:0] services_q[NUM_XPORTS][NUM_XPORTS];
-  logic [NUM_XPORTS-1:0] egress_round;
+  // Waits per copy, [class][ingress][egress]
+  logic [NUM_XPORTS-1:0] copy_request[CLASSES][NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] copy_seen_q[CLASSES][NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] copy_wait[CLASSES][NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] copy_granted[CLASSES][NUM_XPORTS];
+  logic [ROUND_W-1:0] rounds_q[CLASSES][NUM_XPORTS][NUM_PORTS];
+  logic [WAIT_W-1:0] wait_cycles_q[CLASSES][NUM_XPORTS][NUM_PORTS];
+  logic [NUM_PORTS-1:0] round_over[CLASSES][NUM_XPORTS];
+  logic [NUM_PORTS-1:0] wait_over[CLASSES][NUM_XPORTS];
 
-  // Violations per egress
-  logic [NUM_XPORTS-1:0] round_over[NUM_XPORTS];
-  logic [NUM_XPORTS-1:0] service_over[NUM_XPORTS];
+  // Copies the request stage saw in the previous cycle and left unmasked
+  localparam logic [NUM_XPORTS-1:0] ETHERNET_MAP = ~(NUM_XPORTS'(1) << CPU_PORT);
+  logic [NUM_XPORTS-1:0] refusal_open_q;
+  logic [NUM_XPORTS-1:0] refused_seen;
+
+  // Grants of the reserved egress to others, per ingress
+  logic [NUM_XPORTS-1:0] reserve_phase_q;
+  logic [NUM_XPORTS-1:0] reserve_phase;
+  logic [NUM_XPORTS-1:0] reserve_passed;
+  logic [EGRESS_W-1:0] passes_q[NUM_XPORTS];
+
+  // Per-egress views
   logic [NUM_XPORTS-1:0] conn_orphan[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] conn_mismatch[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] commit_column[NUM_XPORTS];
@@ -73,10 +95,10 @@ module tg_arbiter_chk
       cpu_fit[i] = cpu_room_words >= ibm_arb_req[i].cpu_head_words;
       if (arb_ibm_grant[i].fast || arb_ibm_grant[i].port_map[CPU_PORT]) begin
         grant_rate[i] = '0;
-      end else if (|(arb_ibm_grant[i].port_map & fast_map_q)) begin
-        grant_rate[i] = RATE_25G;
+      end else if ((arb_ibm_grant[i].port_map & speed_seen_q) != '0) begin
+        grant_rate[i] = SUM_W'(RATE_25G);
       end else begin
-        grant_rate[i] = RATE_10G;
+        grant_rate[i] = SUM_W'(RATE_10G);
       end
       shadow_rate_sum[i] = '0;
       for (int s = 0; s < STREAMS; s++) begin
@@ -88,12 +110,9 @@ module tg_arbiter_chk
     end
 
     for (int e = 0; e < NUM_XPORTS; e++) begin
-      egress_round[e] = |(grant_q[e] & accept_valid) && !egress_busy_q[e] && !fast_taken[e];
       for (int i = 0; i < NUM_XPORTS; i++) begin
         commit_column[e][i] = commit_map[i][e];
         grant_column[e][i] = arb_ibm_grant[i].valid && arb_ibm_grant[i].port_map[e];
-        round_over[e][i] = rounds_q[i][e] > ROUND_W'(ROUND_BOUND);
-        service_over[e][i] = services_q[i][e] > SERVICE_W'(NUM_XPORTS - 1);
         conn_orphan[e][i] = egress_busy_q[e] && arb_xbar_conn[e].src_port == PORT_W'(i) &&
             !stream_busy_q[i][arb_xbar_conn[e].stream];
         conn_mismatch[e][i] = grant_column[e][i] &&
@@ -103,24 +122,49 @@ module tg_arbiter_chk
     end
   end
 
+  // A copy to an Ethernet egress waits from the cycle after the request
+  // stage first sees it, with both ports enabled, while its request stays
+  // asserted and no normal grant of its class has taken it
+  always_comb begin
+    for (int i = 0; i < NUM_XPORTS; i++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        copy_request[c][i] = (c == 0) ? ibm_arb_req[i].uc_req : ibm_arb_req[i].mc_req;
+        copy_wait[c][i] = copy_request[c][i] & copy_seen_q[c][i];
+        copy_granted[c][i] = (arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast &&
+                              arb_ibm_grant[i].mc == (c == 1)) ? arb_ibm_grant[i].port_map : '0;
+        for (int e = 0; e < NUM_PORTS; e++) begin
+          round_over[c][i][e] = rounds_q[c][i][e] > ROUND_W'(ROUND_BOUND);
+          wait_over[c][i][e]  = longint'(wait_cycles_q[c][i][e]) > WAIT_BOUND;
+        end
+      end
+      refused_seen[i] = refusal_open_q[i] &&
+          (((copy_seen_q[0][i] & ~req_uc_q[i]) | (copy_seen_q[1][i] & ~req_mc_q[i])) &
+           ETHERNET_MAP) != '0;
+      reserve_phase[i] = reserve_valid_q[i] && (reserve_phase_q[i] || reserve_ready[i]);
+      reserve_passed[i] = reserve_phase[i] &&
+          ((reserve_map_q[i] & egress_commit & ~commit_map[i]) != '0);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fast_map_q <= '0;
-      for (int k = 0; k < 2; k++) cpu_fit_q[k] <= '0;
+      speed_seen_q <= '0;
+      for (int k = 0; k < 3; k++) begin
+        cpu_fit_q[k] <= '0;
+      end
       for (int i = 0; i < NUM_XPORTS; i++) begin
         shadow_busy_q[i] <= '0;
-        req_wait_q[i] <= '0;
         for (int s = 0; s < STREAMS; s++) begin
           shadow_rate_q[i][s] <= '0;
           stream_age_q[i][s]  <= '0;
         end
       end
     end else begin
-      fast_map_q   <= egress_fast_map;
+      speed_seen_q <= speed_map_q;
       cpu_fit_q[0] <= cpu_fit;
       cpu_fit_q[1] <= cpu_fit_q[0];
+      cpu_fit_q[2] <= cpu_fit_q[1];
       for (int i = 0; i < NUM_XPORTS; i++) begin
-        req_wait_q[i] <= req_uc_q[i] | req_mc_q[i];
         for (int s = 0; s < STREAMS; s++) begin
           if (stream_drop[i][s]) begin
             shadow_busy_q[i][s] <= 1'b0;
@@ -139,29 +183,61 @@ module tg_arbiter_chk
     end
   end
 
-  // In a round of egress e its grant stands and the granted ingress accepts
-  // something. The count of a waiting ingress restarts when it drops its
-  // request or is granted e.
+  // Rounds and cycles of every waiting copy
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < NUM_XPORTS; i++) begin
-        for (int e = 0; e < NUM_XPORTS; e++) begin
-          rounds_q[i][e]   <= '0;
-          services_q[i][e] <= '0;
+      for (int c = 0; c < CLASSES; c++) begin
+        for (int i = 0; i < NUM_XPORTS; i++) begin
+          copy_seen_q[c][i] <= '0;
+          for (int e = 0; e < NUM_PORTS; e++) begin
+            rounds_q[c][i][e] <= '0;
+            wait_cycles_q[c][i][e] <= '0;
+          end
         end
       end
     end else begin
-      for (int i = 0; i < NUM_XPORTS; i++) begin
-        for (int e = 0; e < NUM_XPORTS; e++) begin
-          if (!req_wait_q[i][e] || commit_map[i][e]) begin
-            rounds_q[i][e]   <= '0;
-            services_q[i][e] <= '0;
-          end else begin
-            if (egress_round[e] && !round_over[e][i]) rounds_q[i][e] <= rounds_q[i][e] + 1'b1;
-            if (egress_accept[e] && !service_over[e][i]) begin
-              services_q[i][e] <= services_q[i][e] + 1'b1;
+      for (int c = 0; c < CLASSES; c++) begin
+        for (int i = 0; i < NUM_XPORTS; i++) begin
+          copy_seen_q[c][i] <= copy_request[c][i] & enable_map_q & {NUM_XPORTS{enable_map_q[i]}};
+          for (int e = 0; e < NUM_PORTS; e++) begin
+            if (!copy_wait[c][i][e] || copy_granted[c][i][e]) begin
+              rounds_q[c][i][e] <= '0;
+              wait_cycles_q[c][i][e] <= '0;
+            end else begin
+              if (reserve_start[i] && !round_over[c][i][e]) begin
+                rounds_q[c][i][e] <= rounds_q[c][i][e] + 1'b1;
+              end
+              if (!wait_over[c][i][e]) begin
+                wait_cycles_q[c][i][e] <= wait_cycles_q[c][i][e] + 1'b1;
+              end
             end
           end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refusal_open_q <= '0;
+    end else begin
+      refusal_open_q <= enable_map_q & ~reserve_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_phase_q <= '0;
+      for (int i = 0; i < NUM_XPORTS; i++) begin
+        passes_q[i] <= '0;
+      end
+    end else begin
+      reserve_phase_q <= reserve_phase;
+      for (int i = 0; i < NUM_XPORTS; i++) begin
+        if (!reserve_phase[i]) begin
+          passes_q[i] <= '0;
+        end else if (reserve_passed[i] && passes_q[i] <= EGRESS_W'(EGRESS_BOUND)) begin
+          passes_q[i] <= passes_q[i] + 1'b1;
         end
       end
     end
@@ -187,7 +263,7 @@ module tg_arbiter_chk
 
     // Budget and grant shape
     a_read_budget :
-    assert property (@(posedge clk) disable iff (!rst_n) shadow_rate_sum[i] <= READ_BUDGET);
+    assert property (@(posedge clk) disable iff (!rst_n) shadow_rate_sum[i] <= SUM_W'(READ_BUDGET));
     a_grant_not_empty :
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_ibm_grant[i].valid |-> arb_ibm_grant[i].port_map != '0);
@@ -201,14 +277,37 @@ module tg_arbiter_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast && arb_ibm_grant[i].mc |->
         !arb_ibm_grant[i].port_map[CPU_PORT] &&
-        ((arb_ibm_grant[i].port_map & fast_map_q) == '0 ||
-         (arb_ibm_grant[i].port_map & ~fast_map_q) == '0));
+        ((arb_ibm_grant[i].port_map & speed_seen_q) == '0 ||
+         (arb_ibm_grant[i].port_map & ~speed_seen_q) == '0));
 
-    // CPU head fits its room
+    // CPU head fits the room seen when it was masked
     a_cpu_room :
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast &&
-        arb_ibm_grant[i].port_map[CPU_PORT] |-> cpu_fit_q[1][i]);
+        arb_ibm_grant[i].port_map[CPU_PORT] |-> cpu_fit_q[2][i]);
+
+    // One reservation at a time, for one egress
+    a_reserve_one_egress :
+    assert property (@(posedge clk) disable iff (!rst_n) reserve_valid_q[i] |-> $onehot(
+        reserve_map_q[i]
+    ) && !reserve_map_q[i][CPU_PORT]);
+    a_reserve_start_free :
+    assert property (@(posedge clk) disable iff (!rst_n) reserve_start[i] |-> !reserve_valid_q[i]);
+
+    // A copy left out for want of a stream or budget makes a reservation
+    a_refusal_reserves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        refused_seen[i] |-> reserve_start[i] || reserve_valid_q[i]);
+
+    // Round bound per copy, and the egress bound of a reserved copy
+    for (genvar c = 0; c < CLASSES; c++) begin : g_class
+      a_round_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) round_over[c][i] == '0);
+      a_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_over[c][i] == '0);
+    end
+    a_egress_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) passes_q[i] <= EGRESS_W'(EGRESS_BOUND));
   end
 
   for (genvar e = 0; e < NUM_XPORTS; e++) begin : g_egress
@@ -234,14 +333,33 @@ module tg_arbiter_chk
         fast_taken[e] |-> egress_idle_map[e] && egress_enable_map[e] && !egress_busy_q[e]);
     a_egress_enabled :
     assert property (@(posedge clk) disable iff (!rst_n) egress_commit[e] |-> egress_enable_map[e]);
-
-    // Round bound, derived in tg_arbiter
-    a_round_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) round_over[e] == '0);
-    a_service_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) service_over[e] == '0);
   end
 
 endmodule
 
-bind tg_arbiter tg_arbiter_chk u_arbiter_chk (.*);
+bind tg_arbiter tg_arbiter_chk u_arbiter_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .egress_idle_map(egress_idle_map),
+    .cpu_room_words(cpu_room_words),
+    .ibm_arb_req(ibm_arb_req),
+    .arb_ibm_grant(arb_ibm_grant),
+    .ibm_arb_release(ibm_arb_release),
+    .arb_xbar_conn(arb_xbar_conn),
+    .egress_enable_map(egress_enable_map),
+    .speed_map_q(speed_map_q),
+    .enable_map_q(enable_map_q),
+    .egress_busy_q(egress_busy_q),
+    .egress_commit(egress_commit),
+    .egress_accept(egress_accept),
+    .fast_taken(fast_taken),
+    .commit_map(commit_map),
+    .stream_busy_q(stream_busy_q),
+    .grant_q(grant_q),
+    .req_uc_q(req_uc_q),
+    .req_mc_q(req_mc_q),
+    .reserve_valid_q(reserve_valid_q),
+    .reserve_map_q(reserve_map_q),
+    .reserve_start(reserve_start),
+    .reserve_ready(reserve_ready)
+);

@@ -2,6 +2,7 @@ rtl/tg_pkg.sv
 rtl/arb/tg_rr_pick.sv
 rtl/arb/tg_arb_fast.sv
 rtl/arb/tg_arb_grant.sv
+rtl/arb/tg_arb_request.sv
 rtl/arb/tg_arb_accept.sv
 rtl/arb/tg_arbiter.sv
 rtl/chk/tg_arbiter_chk.sv

@@ -94,7 +94,7 @@ module tb_arbiter;
   bit h_fast_map[HIST][N];
   bit h_uc[HIST][N][N];
   bit h_mc[HIST][N][N];
-  bit h_wait[HIST][N][N];
+  bit fast_needs_two[N];
   int h_room[HIST];
   int h_cpu_words[HIST][N];
   bit exp_fast_valid[HIST][N];
@@ -104,10 +104,43 @@ module tb_arbiter;
   int exp_launch_src[HIST][N];
   int exp_launch_sof[HIST][N];
 
+  // Settings as the arbiter uses them: its own copy of the speed map is one
+  // cycle behind
+  logic [N-1:0] seen_speed;
+  logic [N-1:0] seen_enable;
+  logic [N-1:0] mask_enable;
+
+  // Request stage model: reservations and masked requests
+  bit r_valid[N];
+  bit r_mc[N];
+  int r_egress[N];
+  int r_pointer[N];
+  int r_starts;
+  bit r_refused_q[N];
+  bit r_candidate_q[N][2][N];
+  bit copy_seen_q[2][N][N];
+  bit h_req_uc[HIST][N][N];
+  bit h_req_mc[HIST][N][N];
+  bit h_uc_allow[HIST][N][N];
+  bit h_mc_allow[HIST][N][N];
+  bit h_r_valid[HIST][N];
+  bit h_r_mc[HIST][N];
+  int h_r_egress[HIST][N];
+  bit h_r_ok[HIST][N];
+  bit h_r_fast[HIST][N];
+  bit any_req[HIST][N];
+
+  // Waits of every copy, [class][ingress][egress], in cycles and rounds
+  int copy_since[2][N][N];
+  int copy_rounds[2][N][N];
+  int max_rounds;
+  int max_wait_cycles;
+  string max_wait_copy;
+  bit r_phase[N];
+  int r_passes[N];
+  int max_passes;
+
   // Fairness and gap measurement
-  int wait_since[N][N];
-  int services[N][N];
-  int max_services;
   int normal_grants;
   int fast_grants;
   int gap_max;
@@ -189,7 +222,10 @@ module tb_arbiter;
           if (count != 1) fail("unicast grant with several egresses");
           for (int e = 0; e < n_ports; e++) begin
             if (!g.port_map[e]) continue;
-            if (!h_uc[q][i][e]) fail($sformatf("unicast %0d->%0d granted without a request", i, e));
+            if (!h_req_uc[q][i][e] || !(h_req_uc[r][i][e] || h_req_mc[r][i][e]))
+              fail($sformatf("unicast %0d->%0d granted without a masked request", i, e));
+            if (!h_uc_allow[a][i][e])
+              fail($sformatf("unicast %0d->%0d accepted without stream or budget", i, e));
             if (e == int'(CPU_PORT) && h_room[q] < h_cpu_words[q][i]) begin
               fail($sformatf(
                    "CPU egress granted to %0d: %0d words, room %0d", i, h_cpu_words[q][i], h_room[q]
@@ -198,11 +234,17 @@ module tb_arbiter;
             rate = (e == int'(CPU_PORT)) ? 0 : (h_fast_map[a][e] ? RATE_25G : RATE_10G);
           end
         end else begin
+          bit reserved_set;
+          reserved_set = h_r_valid[a][i] && h_r_mc[a][i] && g.port_map[h_r_egress[a][i]];
           if (speed_fast != 0 && speed_slow != 0) fail("multicast grant mixes speeds");
           if (g.port_map[CPU_PORT]) fail("multicast grant includes the CPU");
+          if (reserved_set && !h_r_ok[a][i]) fail($sformatf("reserved multicast of %0d early", i));
           for (int e = 0; e < n_ports; e++) begin
-            if (g.port_map[e] && !h_mc[q][i][e])
-              fail($sformatf("multicast %0d->%0d unrequested", i, e));
+            if (!g.port_map[e]) continue;
+            if (!h_req_mc[q][i][e] || !(h_req_uc[r][i][e] || h_req_mc[r][i][e]))
+              fail($sformatf("multicast %0d->%0d granted without a masked request", i, e));
+            if (!reserved_set && !h_mc_allow[a][i][e])
+              fail($sformatf("multicast %0d->%0d accepted without stream or budget", i, e));
           end
           rate = (speed_fast != 0) ? RATE_25G : RATE_10G;
         end
@@ -231,20 +273,24 @@ module tb_arbiter;
         if (!g.fast) begin
           if (!g.mc) pend_uc[i][e] = 1'b0;
           else pend_mc[i][e] = 1'b0;
-          for (int j = 0; j < n_ports; j++) begin
-            if (j == i) continue;
-            if (h_wait[r][j][e] && wait_since[j][e] >= 0 && wait_since[j][e] <= cyc - 3) begin
-              services[j][e]++;
-              if (services[j][e] > max_services) max_services = services[j][e];
-              if (services[j][e] > N - 1) begin
-                fail($sformatf(
-                     "ingress %0d passed over %0d times at egress %0d", j, services[j][e], e));
-              end
-            end
-          end
+          copy_since[g.mc][i][e]  = -1;
+          copy_rounds[g.mc][i][e] = 0;
+          pair_grants[i][e]++;
         end
-        services[i][e] = 0;
-        if (!g.fast) pair_grants[i][e]++;
+        for (int j = 0; j < n_ports; j++) begin
+          if (j != i && r_phase[j] && h_r_egress[a][j] == e) r_passes[j]++;
+        end
+      end
+    end
+
+    // Egress bound of a reserved copy
+    for (int j = 0; j < n_ports; j++) begin
+      if (r_passes[j] > max_passes) max_passes = r_passes[j];
+      if (r_passes[j] > N) begin
+        fail($sformatf(
+             "reserved copy of %0d passed over %0d times at egress %0d", j, r_passes[j], r_egress[j]
+             ));
+        r_passes[j] = 0;
       end
     end
 
@@ -271,6 +317,167 @@ module tb_arbiter;
       end else if (expect_valid && (int'(arb_xbar_conn[e].src_port) != m_egress_src[e] ||
                                     int'(arb_xbar_conn[e].stream) != m_egress_stream[e])) begin
         fail($sformatf("connection %0d source", e));
+      end
+    end
+  endtask
+
+  // Request stage model, written from the reservation rule: what each
+  // ingress may take, its masked requests, and its reservation for the next
+  // cycle. The arbiter's own reservation registers must match it.
+  task automatic request_model(int c);
+    int prev;
+    prev = (cyc + HIST - 1) % HIST;
+    for (int i = 0; i < n_ports; i++) begin
+      int free;
+      int rate;
+      int rate_held;
+      bit one_free;
+      bit two_free;
+      bit reserve_fast;
+      bit reserve_fits;
+      bit other_stream;
+      bit other_fast;
+      bit other_slow;
+      bit reserve_ok;
+      bit ready;
+      free = stream_free_count(i);
+      one_free = free >= 1;
+      two_free = free >= 2;
+      rate = h_rate[c][i];
+      reserve_fast = r_valid[i] && seen_speed[r_egress[i]];
+      rate_held = rate + (r_valid[i] ? (reserve_fast ? RATE_25G : RATE_10G) : 0);
+      reserve_fits = r_valid[i] &&
+          (reserve_fast ? rate + RATE_25G <= READ_BUDGET : rate + RATE_10G <= READ_BUDGET);
+      other_stream = reserve_fits ? two_free : one_free;
+      other_fast = other_stream && rate_held + RATE_25G <= READ_BUDGET;
+      other_slow = other_stream && rate_held + RATE_10G <= READ_BUDGET;
+      reserve_ok = reserve_fits && one_free;
+      fast_needs_two[i] = reserve_fits;
+
+      if (dut.reserve_valid_q[i] != r_valid[i] ||
+          (r_valid[i] && (!dut.reserve_map_q[i][r_egress[i]] || dut.reserve_mc_q[i] != r_mc[i])))
+        fail($sformatf("ingress %0d reservation differs from the model", i));
+      h_r_valid[c][i] = r_valid[i];
+      h_r_mc[c][i] = r_mc[i];
+      h_r_egress[c][i] = r_egress[i];
+      h_r_ok[c][i] = reserve_ok;
+      h_r_fast[c][i] = reserve_fast;
+
+      for (int e = 0; e < n_ports; e++) begin
+        bit speed_ok;
+        bit here;
+        speed_ok = seen_speed[e] ? other_fast : other_slow;
+        here = r_valid[i] && r_egress[i] == e;
+        if (e == int'(CPU_PORT)) begin
+          h_uc_allow[c][i][e] = other_stream;
+          h_mc_allow[c][i][e] = 1'b0;
+        end else if (here) begin
+          h_uc_allow[c][i][e] = r_mc[i] ? speed_ok : reserve_ok;
+          h_mc_allow[c][i][e] = r_mc[i] ? reserve_ok : speed_ok;
+        end else begin
+          h_uc_allow[c][i][e] = speed_ok;
+          h_mc_allow[c][i][e] = speed_ok;
+        end
+        h_req_uc[c][i][e] = pend_uc[i][e] && h_uc_allow[c][i][e] && mask_enable[e] &&
+            mask_enable[i];
+        if (e == int'(CPU_PORT) && cpu_words[i] > int'(cpu_room_words)) h_req_uc[c][i][e] = 1'b0;
+        h_req_mc[c][i][e] = pend_mc[i][e] && h_mc_allow[c][i][e] && mask_enable[e] &&
+            mask_enable[i];
+      end
+
+      // Phase in which the reserved copy holds its stream and budget
+      ready = r_valid[i] &&
+          (r_mc[i] ? h_req_mc[prev][i][r_egress[i]] : h_req_uc[prev][i][r_egress[i]]);
+      r_phase[i] = r_valid[i] && (r_phase[i] || ready);
+      if (!r_phase[i]) r_passes[i] = 0;
+    end
+
+    for (int e = 0; e < n_ports; e++) begin
+      any_req[c][e] = 1'b0;
+      for (int i = 0; i < n_ports; i++) begin
+        if (h_req_uc[c][i][e] || h_req_mc[c][i][e]) any_req[c][e] = 1'b1;
+      end
+    end
+
+    // Waits of the copies to Ethernet egresses, from the cycle after the
+    // arbiter first sees the request
+    for (int i = 0; i < n_ports; i++) begin
+      for (int e = 0; e < n_ports - 1; e++) begin
+        for (int k = 0; k < 2; k++) begin
+          bit pending;
+          bit waiting;
+          pending = k == 0 ? pend_uc[i][e] : pend_mc[i][e];
+          waiting = pending && copy_seen_q[k][i][e];
+          copy_seen_q[k][i][e] = pending && mask_enable[e] && mask_enable[i];
+          if (!waiting) begin
+            copy_since[k][i][e]  = -1;
+            copy_rounds[k][i][e] = 0;
+          end else if (copy_since[k][i][e] < 0) begin
+            copy_since[k][i][e]  = cyc;
+            copy_rounds[k][i][e] = 0;
+          end
+          if (waiting && cyc - copy_since[k][i][e] > max_wait_cycles) begin
+            max_wait_cycles = cyc - copy_since[k][i][e];
+            max_wait_copy   = $sformatf("%s %0d to %0d", k == 0 ? "unicast" : "multicast", i, e);
+          end
+        end
+      end
+    end
+
+    // Reservations for the next cycle. The refusal of this cycle is
+    // registered and the pick over its copies is made a cycle later.
+    for (int i = 0; i < n_ports; i++) begin
+      bit refused;
+      refused = 1'b0;
+      if (mask_enable[i] && !r_valid[i]) begin
+        for (int e = 0; e < n_ports - 1; e++) begin
+          if (mask_enable[e] && pend_uc[i][e] && !h_uc_allow[c][i][e]) refused = 1'b1;
+          if (mask_enable[e] && pend_mc[i][e] && !h_mc_allow[c][i][e]) refused = 1'b1;
+        end
+      end
+
+      if (r_refused_q[i] && !r_valid[i]) begin
+        for (int k = 0; k < 2 * (n_ports - 1); k++) begin
+          int slot;
+          int e;
+          bit mc;
+          slot = (r_pointer[i] + k) % (2 * (n_ports - 1));
+          e = slot / 2;
+          mc = slot % 2;
+          if (r_candidate_q[i][mc][e]) begin
+            r_valid[i] = 1'b1;
+            r_mc[i] = mc;
+            r_egress[i] = e;
+            r_pointer[i] = (slot + 1) % (2 * (n_ports - 1));
+            break;
+          end
+        end
+        if (!r_valid[i]) fail($sformatf("ingress %0d refused with no copy to reserve", i));
+        r_starts++;
+        for (int e = 0; e < n_ports - 1; e++) begin
+          for (int k = 0; k < 2; k++) begin
+            if (copy_since[k][i][e] >= 0) begin
+              copy_rounds[k][i][e]++;
+              if (copy_rounds[k][i][e] > max_rounds) max_rounds = copy_rounds[k][i][e];
+              if (copy_rounds[k][i][e] > 2 * (n_ports - 1))
+                fail($sformatf("copy %0d to %0d waited %0d rounds", i, e, copy_rounds[k][i][e]));
+            end
+          end
+        end
+      end else if (r_valid[i]) begin
+        bit granted;
+        bit wanted;
+        granted = arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast &&
+            arb_ibm_grant[i].mc == r_mc[i] && arb_ibm_grant[i].port_map[r_egress[i]];
+        wanted = mask_enable[i] && mask_enable[r_egress[i]] &&
+            (r_mc[i] ? pend_mc[i][r_egress[i]] : pend_uc[i][r_egress[i]]);
+        if (granted || !wanted) r_valid[i] = 1'b0;
+      end
+
+      r_refused_q[i] = refused;
+      for (int e = 0; e < n_ports - 1; e++) begin
+        r_candidate_q[i][0][e] = mask_enable[e] && pend_uc[i][e];
+        r_candidate_q[i][1][e] = mask_enable[e] && pend_mc[i][e];
       end
     end
   endtask
@@ -327,12 +534,15 @@ module tb_arbiter;
     end
 
     // Egress conditions, changed only here so that the model sees them
+    seen_speed = egress_fast_map;
+    mask_enable = egress_enable_map;
     egress_fast_map = speed_want;
     for (int e = 0; e < n_ports; e++) begin
       if ($urandom_range(999, 0) < p_enable_flip) enable_want[e] = !enable_want[e];
       egress_enable_map[e] = enable_want[e];
       egress_idle_map[e] = !m_egress_busy[e] && !idle_block[e] && ($urandom_range(99, 0) < p_idle);
     end
+    seen_enable = egress_enable_map;
     if (room_random && $urandom_range(9, 0) == 0) cpu_room_words = $urandom_range(600, 0);
     if (!room_random) cpu_room_words = room_value;
 
@@ -370,40 +580,11 @@ module tb_arbiter;
     h_room[c] = cpu_room_words;
     for (int e = 0; e < n_ports; e++) begin
       h_egress_busy[c][e] = m_egress_busy[e];
-      h_enable[c][e] = egress_enable_map[e];
-      h_fast_map[c][e] = egress_fast_map[e];
+      h_enable[c][e] = seen_enable[e];
+      h_fast_map[c][e] = seen_speed[e];
     end
 
-    // Which heads are in the running for the grant stage; a 25G head over
-    // the budget keeps the ingress from asking for 10G egresses
-    for (int i = 0; i < n_ports; i++) begin
-      bit slow_hold;
-      slow_hold = 1'b0;
-      for (int e = 0; e < n_ports; e++) begin
-        if ((pend_uc[i][e] || pend_mc[i][e]) && e != int'(CPU_PORT) && egress_fast_map[e] &&
-            h_rate[c][i] + RATE_25G > READ_BUDGET) begin
-          slow_hold = 1'b1;
-        end
-      end
-      for (int e = 0; e < n_ports; e++) begin
-        bit fits;
-        h_uc[c][i][e] = pend_uc[i][e];
-        h_mc[c][i][e] = pend_mc[i][e] && e != int'(CPU_PORT);
-        if (e == int'(CPU_PORT)) fits = cpu_room_words >= cpu_words[i];
-        else begin
-          fits = h_rate[c][i] + (egress_fast_map[e] ? RATE_25G : RATE_10G) <= READ_BUDGET &&
-              (egress_fast_map[e] || !slow_hold);
-        end
-        h_wait[c][i][e] = (h_uc[c][i][e] || h_mc[c][i][e]) && egress_enable_map[i] &&
-            stream_free_count(i) > 0 && fits;
-        if (!h_wait[c][i][e]) begin
-          wait_since[i][e] = -1;
-          services[i][e]   = 0;
-        end else if (wait_since[i][e] < 0) begin
-          wait_since[i][e] = cyc;
-        end
-      end
-    end
+    request_model(c);
 
     // Fast path prediction
     for (int e = 0; e < n_ports; e++) begin
@@ -412,14 +593,15 @@ module tb_arbiter;
       count = 0;
       src   = -1;
       for (int i = 0; i < n_ports; i++) begin
-        if (ibm_arb_fast_req[i].valid && ibm_arb_fast_req[i].port_map[e] && egress_enable_map[i] &&
-            e != int'(CPU_PORT) && egress_fast_map[e] == egress_fast_map[i]) begin
+        if (ibm_arb_fast_req[i].valid && ibm_arb_fast_req[i].port_map[e] && seen_enable[i] &&
+            e != int'(CPU_PORT) && seen_speed[e] == seen_speed[i]) begin
           count++;
           src = i;
         end
       end
-      exp_taken[c][e] = count == 1 && egress_idle_map[e] && egress_enable_map[e] &&
-          !m_egress_busy[e] && stream_free_count(src) > 0;
+      // A normal grant standing for a cycle keeps the fast path off
+      exp_taken[c][e] = count == 1 && egress_idle_map[e] && seen_enable[e] && !m_egress_busy[e] &&
+          !any_req[(cyc+HIST-3)%HIST][e] && stream_free_count(src) > (fast_needs_two[src] ? 1 : 0);
       exp_launch_src[c][e] = src;
       exp_launch_sof[c][e] = (src >= 0) ? int'(ibm_arb_fast_req[src].sof_cycle) : 0;
     end
@@ -439,8 +621,10 @@ module tb_arbiter;
         m_conn_last[e] = cyc + 1;
         m_last_release[e] = cyc;
         waiting_at_release[e] = 1'b0;
-        for (int i = 0; i < n_ports; i++)
-        if (h_wait[(cyc+HIST-1)%HIST][i][e]) waiting_at_release[e] = 1'b1;
+        for (int i = 0; i < n_ports; i++) begin
+          if (h_req_uc[(cyc+HIST-1)%HIST][i][e] || h_req_mc[(cyc+HIST-1)%HIST][i][e])
+            waiting_at_release[e] = 1'b1;
+        end
       end
     end
     for (int i = 0; i < n_ports; i++) begin
@@ -563,7 +747,13 @@ module tb_arbiter;
     errors = 0;
     passed = 0;
     failed = 0;
-    max_services = 0;
+    max_rounds = 0;
+    max_passes = 0;
+    max_wait_cycles = 0;
+    r_starts = 0;
+    seen_speed = '1;
+    seen_enable = '1;
+    mask_enable = '1;
     gap_max = 0;
     gap_count = 0;
     max_head_wait = 0;
@@ -594,12 +784,27 @@ module tb_arbiter;
       m_conn_last[i] = -1;
       idle_block[i] = 1'b0;
       m_last_release[i] = -1;
+      r_valid[i] = 1'b0;
+      r_mc[i] = 1'b0;
+      r_egress[i] = 0;
+      r_pointer[i] = 0;
+      r_phase[i] = 1'b0;
+      r_passes[i] = 0;
+      r_refused_q[i] = 1'b0;
+      for (int e = 0; e < n_ports; e++) begin
+        r_candidate_q[i][0][e] = 1'b0;
+        r_candidate_q[i][1][e] = 1'b0;
+        copy_seen_q[0][i][e]   = 1'b0;
+        copy_seen_q[1][i][e]   = 1'b0;
+      end
       waiting_at_release[i] = 1'b0;
       for (int e = 0; e < n_ports; e++) begin
         pend_uc[i][e] = 1'b0;
         pend_mc[i][e] = 1'b0;
-        wait_since[i][e] = -1;
-        services[i][e] = 0;
+        copy_since[0][i][e] = -1;
+        copy_since[1][i][e] = -1;
+        copy_rounds[0][i][e] = 0;
+        copy_rounds[1][i][e] = 0;
         pair_grants[i][e] = 0;
       end
     end
@@ -618,8 +823,12 @@ module tb_arbiter;
     run_tests();
 
     $display("arbiter: normal grants %0d, fast grants %0d", normal_grants, fast_grants);
-    $display("arbiter: most grants of an egress to others while one head waited: %0d (bound %0d)",
-             max_services, N - 1);
+    $display("arbiter: reservations %0d, most rounds of a waiting copy %0d (bound %0d)", r_starts,
+             max_rounds, 2 * (N - 1));
+    $display("arbiter: most grants of a reserved copy's egress to others %0d (bound %0d)",
+             max_passes, N);
+    $display("arbiter: longest wait of a copy to an Ethernet egress %0d cycles (%s)",
+             max_wait_cycles, max_wait_copy);
     $display("arbiter: longest head wait %0d cycles (%s)", max_head_wait, max_head_pair);
     $display("arbiter: release-to-grant gaps at a waited-for egress: %0d measured, max %0d idle",
              gap_count, gap_max);
@@ -965,6 +1174,133 @@ module tb_arbiter;
     end_test("multicast_normal");
   endtask
 
+  // A head refused for want of a stream takes the next free stream, ahead
+  // of the fast path and of the ingress's other heads
+  task automatic test_reserve_stream();
+    int first_after;
+    begin_test("reserve_stream");
+    quiet_settings();
+    speed_want = '1;
+    len_min = 120;
+    len_max = 120;
+
+    // Four fast-path streams fill ingress 0, ending 30 cycles apart
+    for (int s = 0; s < STREAMS; s++) begin
+      fast_next[0].valid = 1'b1;
+      fast_next[0].port_map = '0;
+      fast_next[0].port_map[20+s] = 1'b1;
+      run_cycles(30);
+    end
+    if (busy_streams(0) != STREAMS) fail("fast grants did not fill ingress 0");
+
+    // The head is refused and reserved, then others and fast requests queue up
+    pend_uc[0][5] = 1'b1;
+    pend_since_uc[0][5] = cyc;
+    run_cycles(4);
+    if (!r_valid[0] || r_egress[0] != 5 || r_mc[0]) fail("refused head to egress 5 not reserved");
+    for (int e = 6; e <= 9; e++) pend_uc[0][e] = 1'b1;
+    first_after = -1;
+    for (int k = 0; k < 200 && first_after < 0; k++) begin
+      fast_next[0].valid = 1'b1;
+      fast_next[0].port_map = '0;
+      fast_next[0].port_map[24+k%4] = 1'b1;
+      step();
+      if (arb_ibm_grant[0].valid) first_after = arb_ibm_grant[0].port_map[5] ? 1 : 0;
+    end
+    if (first_after != 1)
+      fail("the first stream freed at ingress 0 did not go to the reserved head");
+    if (arb_ibm_grant[0].fast) fail("reserved head granted on the fast path");
+    end_test("reserve_stream");
+  endtask
+
+  // A 25G head refused for budget by 10G streams is granted before more 10G
+  // heads of its ingress, as soon as the budget allows it
+  task automatic test_reserve_budget();
+    int granted_at;
+    int others_before;
+    int releases;
+    begin_test("reserve_budget");
+    quiet_settings();
+    speed_want = '0;
+    speed_want[5] = 1'b1;
+    len_min = 200;
+    len_max = 200;
+    for (int e = 10; e <= 12; e++) pend_uc[0][e] = 1'b1;
+    run_cycles(12);
+    if (busy_streams(0) != 3) fail($sformatf("10G streams: %0d, expected 3", busy_streams(0)));
+
+    pend_uc[0][5] = 1'b1;
+    pend_since_uc[0][5] = cyc;
+    run_cycles(4);
+    if (!r_valid[0] || r_egress[0] != 5) fail("25G head not reserved");
+    for (int e = 13; e <= 17; e++) pend_uc[0][e] = 1'b1;
+    granted_at = -1;
+    others_before = 0;
+    releases = 0;
+    for (int k = 0; k < 400 && granted_at < 0; k++) begin
+      step();
+      if (ibm_arb_release[0].valid) releases++;
+      if (arb_ibm_grant[0].valid && !arb_ibm_grant[0].port_map[5]) others_before++;
+      if (arb_ibm_grant[0].valid && arb_ibm_grant[0].port_map[5]) granted_at = cyc;
+    end
+    if (granted_at < 0) fail("reserved 25G head never granted");
+    if (others_before != 0)
+      fail($sformatf("%0d 10G heads granted ahead of the reserved 25G head", others_before));
+    end_test("reserve_budget");
+  endtask
+
+  // One head against a steady flow of fast-path and normal grants at its
+  // ingress, and other ingresses at its egress
+  task automatic test_head_competes();
+    int head_grants;
+    int head_since;
+    int head_wait_max;
+    begin_test("head_competes");
+    quiet_settings();
+    speed_want = '0;
+    speed_want[5] = 1'b1;
+    for (int e = 20; e < 28; e++) speed_want[e] = 1'b1;
+    len_min = 20;
+    len_max = 60;
+    head_grants = 0;
+    head_wait_max = 0;
+    head_since = cyc;
+    pend_uc[0][5] = 1'b1;
+    pend_since_uc[0][5] = cyc;
+    for (int k = 0; k < 12000; k++) begin
+      // Normal 10G heads of ingress 0 and other ingresses at egress 5
+      for (int e = 10; e <= 17; e++) begin
+        if (!pend_uc[0][e]) begin
+          pend_uc[0][e] = 1'b1;
+          pend_since_uc[0][e] = cyc;
+        end
+      end
+      for (int i = 1; i <= 4; i++) begin
+        if (!pend_uc[i][5]) begin
+          pend_uc[i][5] = 1'b1;
+          pend_since_uc[i][5] = cyc;
+        end
+      end
+      if (k % 3 == 0) begin
+        fast_next[0].valid = 1'b1;
+        fast_next[0].port_map = '0;
+        fast_next[0].port_map[20+(k/3)%8] = 1'b1;
+      end
+      step();
+      if (arb_ibm_grant[0].valid && !arb_ibm_grant[0].fast && arb_ibm_grant[0].port_map[5]) begin
+        head_grants++;
+        if (cyc - head_since > head_wait_max) head_wait_max = cyc - head_since;
+        head_since = cyc;
+        pend_uc[0][5] = 1'b1;
+        pend_since_uc[0][5] = cyc;
+      end
+    end
+    $display("head_competes: head granted %0d times, longest wait %0d cycles", head_grants,
+             head_wait_max);
+    if (head_grants < 20) fail($sformatf("head granted only %0d times", head_grants));
+    end_test("head_competes");
+  endtask
+
   task automatic run_tests();
     test_fast_single();
     test_fast_vs_normal();
@@ -974,6 +1310,9 @@ module tb_arbiter;
     test_full_contention();
     test_random();
     test_multicast_normal();
+    test_reserve_stream();
+    test_reserve_budget();
+    test_head_competes();
   endtask
 
 endmodule
