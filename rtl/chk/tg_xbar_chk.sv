@@ -32,6 +32,7 @@ module tg_xbar_chk
         expect_beat.cut = ibm_xbar_beat[arb_xbar_conn[e].src_port].meta.cut;
         expect_beat.src_speed = ibm_xbar_beat[arb_xbar_conn[e].src_port].meta.src_speed;
         expect_beat.sof_cycle = ibm_xbar_beat[arb_xbar_conn[e].src_port].meta.sof_cycle;
+        expect_beat.prefill_words = ibm_xbar_beat[arb_xbar_conn[e].src_port].meta.prefill_words;
         expect_beat.cpu_reason = ibm_xbar_beat[arb_xbar_conn[e].src_port].meta.cpu_reason;
         expect_beat.vid = ibm_xbar_beat[arb_xbar_conn[e].src_port].meta.vid;
         expect_beat.beat = ibm_xbar_beat[arb_xbar_conn[e].src_port].beat;
@@ -66,4 +67,10 @@ module tg_xbar_chk
 
 endmodule
 
-bind tg_xbar tg_xbar_chk u_xbar_chk (.*);
+bind tg_xbar tg_xbar_chk u_xbar_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ibm_xbar_beat(ibm_xbar_beat),
+    .arb_xbar_conn(arb_xbar_conn),
+    .xbar_egress_beat(xbar_egress_beat)
+);

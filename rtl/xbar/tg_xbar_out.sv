@@ -73,7 +73,9 @@ module tg_xbar_out
   always_comb begin
     group_sel = '0;
     for (int g = 1; g < GROUPS; g++) begin
-      if (int'(arb_xbar_conn.src_port) >= g * GROUP_SIZE) group_sel = GROUP_SEL_W'(g);
+      if (int'(arb_xbar_conn.src_port) >= g * GROUP_SIZE) begin
+        group_sel = GROUP_SEL_W'(g);
+      end
     end
   end
 
@@ -92,7 +94,9 @@ module tg_xbar_out
   // Payload is not reset and loads only with a valid beat
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     always_ff @(posedge clk) begin
-      if (group_valid[g]) group_payload_s1[g] <= group_payload[g];
+      if (group_valid[g]) begin
+        group_payload_s1[g] <= group_payload[g];
+      end
     end
   end
 

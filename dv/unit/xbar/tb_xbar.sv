@@ -61,6 +61,7 @@ module tb_xbar;
     b.meta.cut = $urandom_range(1, 0);
     b.meta.src_speed = tg_speed_e'($urandom_range(1, 0));
     b.meta.sof_cycle = CYCLE_W'($urandom);
+    b.meta.prefill_words = WORD_CNT_W'($urandom);
     b.meta.cpu_reason = tg_cpu_reason_e'($urandom_range(7, 0));
     b.meta.vid = VID_W'($urandom);
     for (int e = 0; e < n_ports; e++) begin
@@ -94,6 +95,7 @@ module tb_xbar;
         o.cut = ibm_xbar_beat[src].meta.cut;
         o.src_speed = ibm_xbar_beat[src].meta.src_speed;
         o.sof_cycle = ibm_xbar_beat[src].meta.sof_cycle;
+        o.prefill_words = ibm_xbar_beat[src].meta.prefill_words;
         o.cpu_reason = ibm_xbar_beat[src].meta.cpu_reason;
         o.vid = ibm_xbar_beat[src].meta.vid;
         o.beat = ibm_xbar_beat[src].beat;
