@@ -17,3 +17,6 @@ rtl/chk/tg_lookup_engine_chk.sv
 rtl/chk/tg_rx_mac_chk.sv
 rtl/chk/tg_time_base_chk.sv
 rtl/chk/tg_xbar_chk.sv
+rtl/chk/tg_page_life_chk.sv
+rtl/chk/tg_transfer_chk.sv
+rtl/chk/tg_underrun_chk.sv

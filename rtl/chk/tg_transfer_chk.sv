@@ -1,0 +1,246 @@
+// End-to-end transfer checks of the switch: an egress is owned by one source
+// from its grant to its release, every copy reaches its egress whole, and the
+// copies of one ingress and class reach each egress in arrival order.
+// Frames are told apart by the free-running stamp, the top bits of their
+// header beat, and numbered at the buffer manager's input.
+// verilator lint_off SYNCASYNCNET
+module tg_transfer_chk
+  import tg_pkg::*;
+#(
+    parameter int unsigned TRACKED = 64,
+    parameter int unsigned SEQ_W   = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Few fields of these are read
+    // verilator lint_off UNUSEDSIGNAL
+    input logic ibm_rx_valid[NUM_XPORTS],
+    input tg_beat_t ibm_rx_beat[NUM_XPORTS],
+    input tg_fwd_t ibm_fwd[NUM_XPORTS],
+    input tg_grant_t arb_ibm_grant[NUM_XPORTS],
+    input tg_release_t ibm_arb_release[NUM_XPORTS],
+    input tg_xout_t xbar_egress_beat[NUM_XPORTS]
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam int unsigned SLOT_W = $clog2(TRACKED);
+
+  // Frames of each ingress, newest TRACKED of them
+  logic [FR_W-1:0] frame_stamp_q[NUM_XPORTS][TRACKED];
+  logic [SEQ_W-1:0] frame_seq_q[NUM_XPORTS][TRACKED];
+  logic [WORD_CNT_W-1:0] frame_words_q[NUM_XPORTS][TRACKED];
+  logic [TRACKED-1:0] frame_ended_q[NUM_XPORTS];
+  logic [TRACKED-1:0] frame_class_q[NUM_XPORTS];
+  logic [TRACKED-1:0] frame_known_q[NUM_XPORTS];
+  logic [SLOT_W-1:0] slot_q[NUM_XPORTS];
+  logic [SEQ_W-1:0] seq_q[NUM_XPORTS];
+  logic decided_q[NUM_XPORTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        slot_q[port] <= '0;
+        seq_q[port] <= '0;
+        decided_q[port] <= 1'b1;
+        frame_known_q[port] <= '0;
+        frame_ended_q[port] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        if (ibm_rx_valid[port] && ibm_rx_beat[port].hdr) begin
+          slot_q[port] <= slot_q[port] + 1'b1;
+          seq_q[port] <= seq_q[port] + 1'b1;
+          decided_q[port] <= 1'b0;
+          frame_stamp_q[port][slot_q[port]+1'b1] <= ibm_rx_beat[port].data[DATA_W-1-:FR_W];
+          frame_seq_q[port][slot_q[port]+1'b1] <= seq_q[port] + 1'b1;
+          frame_words_q[port][slot_q[port]+1'b1] <= '0;
+          frame_ended_q[port][slot_q[port]+1'b1] <= 1'b0;
+          frame_class_q[port][slot_q[port]+1'b1] <= 1'b0;
+          frame_known_q[port][slot_q[port]+1'b1] <= 1'b1;
+        end else if (ibm_rx_valid[port] && !frame_ended_q[port][slot_q[port]]) begin
+          frame_words_q[port][slot_q[port]] <= frame_words_q[port][slot_q[port]] + 1'b1;
+          frame_ended_q[port][slot_q[port]] <= ibm_rx_beat[port].eop;
+        end
+        if (ibm_fwd[port].valid && !decided_q[port]) begin
+          frame_class_q[port][slot_q[port]] <= ibm_fwd[port].mc_class;
+          decided_q[port] <= ibm_fwd[port].final_dec;
+        end
+      end
+    end
+  end
+
+  // Egress ownership
+  logic [NUM_XPORTS-1:0] owned_q;
+  logic [PORT_W-1:0] owner_q[NUM_XPORTS];
+  logic [STREAM_W-1:0] owner_stream_q[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] released;
+  logic [NUM_XPORTS-1:0] granted;
+  logic [NUM_XPORTS-1:0] granted_twice;
+  logic [PORT_W-1:0] grant_port[NUM_XPORTS];
+
+  always_comb begin
+    for (int egress = 0; egress < NUM_XPORTS; egress++) begin
+      released[egress] = 1'b0;
+      granted[egress] = 1'b0;
+      granted_twice[egress] = 1'b0;
+      grant_port[egress] = '0;
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        if (ibm_arb_release[port].valid && owner_q[egress] == PORT_W'(port) &&
+            owner_stream_q[egress] == ibm_arb_release[port].stream) begin
+          released[egress] = owned_q[egress];
+        end
+        if (arb_ibm_grant[port].valid && arb_ibm_grant[port].port_map[egress]) begin
+          granted_twice[egress] = granted[egress];
+          granted[egress] = 1'b1;
+          grant_port[egress] = PORT_W'(port);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+      for (int egress = 0; egress < NUM_XPORTS; egress++) begin
+        owner_q[egress] <= '0;
+        owner_stream_q[egress] <= '0;
+      end
+    end else begin
+      for (int egress = 0; egress < NUM_XPORTS; egress++) begin
+        if (granted[egress]) begin
+          owned_q[egress] <= 1'b1;
+          owner_q[egress] <= grant_port[egress];
+          owner_stream_q[egress] <= arb_ibm_grant[grant_port[egress]].stream;
+        end else if (released[egress]) begin
+          owned_q[egress] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar egress = 0; egress < NUM_XPORTS; egress++) begin : g_egress
+    // verilator lint_off UNUSEDSIGNAL
+    tg_xout_t beat;
+    // verilator lint_on UNUSEDSIGNAL
+    logic source_ok;
+    logic [PORT_W-1:0] source;
+    logic found;
+    logic [SLOT_W-1:0] found_slot;
+    logic [SEQ_W-1:0] found_seq;
+    logic found_class;
+    logic [SEQ_W-1:0] distance;
+
+    logic in_transfer_q;
+    logic [PORT_W-1:0] transfer_port_q;
+    logic [WORD_CNT_W-1:0] transfer_words_q;
+    logic [SLOT_W-1:0] transfer_slot_q;
+    logic transfer_known_q;
+    logic [WORD_CNT_W-1:0] expect_words;
+    logic expect_known;
+    logic [SEQ_W-1:0] last_seq_q[NUM_XPORTS][2];
+    logic last_valid_q[NUM_XPORTS][2];
+
+    assign beat = xbar_egress_beat[egress];
+    assign source = beat.src_port;
+    assign source_ok = int'(beat.src_port) < NUM_XPORTS;
+
+    // The frame of a header beat, looked up by its stamp
+    always_comb begin
+      found = 1'b0;
+      found_slot = '0;
+      found_seq = '0;
+      found_class = 1'b0;
+      if (beat.valid && beat.beat.hdr && source_ok) begin
+        for (int slot = 0; slot < TRACKED; slot++) begin
+          if (frame_known_q[source][slot] &&
+              frame_stamp_q[source][slot] == beat.beat.data[DATA_W-1-:FR_W]) begin
+            found = 1'b1;
+            found_slot = SLOT_W'(slot);
+            found_seq = frame_seq_q[source][slot];
+            found_class = frame_class_q[source][slot];
+          end
+        end
+      end
+      distance = found_seq - last_seq_q[source_ok?source : '0][found_class];
+    end
+
+    // The ingress has ended a frame before its last beat leaves
+    assign expect_words = frame_words_q[transfer_port_q][transfer_slot_q];
+    assign expect_known = transfer_known_q && frame_ended_q[transfer_port_q][transfer_slot_q];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_transfer_q <= 1'b0;
+        transfer_port_q <= '0;
+        transfer_words_q <= '0;
+        transfer_slot_q <= '0;
+        transfer_known_q <= 1'b0;
+        for (int port = 0; port < NUM_XPORTS; port++) begin
+          last_valid_q[port] <= '{1'b0, 1'b0};
+          last_seq_q[port]   <= '{'0, '0};
+        end
+      end else if (beat.valid) begin
+        if (beat.beat.hdr) begin
+          in_transfer_q <= 1'b1;
+          transfer_port_q <= beat.src_port;
+          transfer_words_q <= '0;
+          transfer_slot_q <= found_slot;
+          transfer_known_q <= found;
+          if (found) begin
+            last_seq_q[source][found_class]   <= found_seq;
+            last_valid_q[source][found_class] <= 1'b1;
+          end
+        end else begin
+          transfer_words_q <= transfer_words_q + 1'b1;
+          if (beat.beat.eop) begin
+            in_transfer_q <= 1'b0;
+          end
+        end
+      end
+    end
+
+    // Exclusive egress
+    a_one_grant_per_egress :
+    assert property (@(posedge clk) disable iff (!rst_n) !granted_twice[egress]);
+    a_grant_free_egress :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        granted[egress] |-> !owned_q[egress] || released[egress]);
+
+    // Whole frames
+    a_header_starts_transfer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat.valid && beat.beat.hdr |-> !in_transfer_q && source_ok);
+    a_data_in_transfer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat.valid && !beat.beat.hdr |-> in_transfer_q && beat.src_port == transfer_port_q);
+    a_transfer_word_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat.valid && !beat.beat.hdr && beat.beat.eop |->
+        expect_known && transfer_words_q + 1'b1 == expect_words);
+    a_transfer_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat.valid && !beat.beat.hdr && expect_known &&
+        transfer_words_q + 1'b1 == expect_words |-> beat.beat.eop);
+
+    // Order per ingress and class
+    a_header_known :
+    assert property (@(posedge clk) disable iff (!rst_n) beat.valid && beat.beat.hdr |-> found);
+    a_order_per_class :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat.valid && beat.beat.hdr && found && last_valid_q[source][found_class] |->
+        distance != '0 && !distance[SEQ_W-1]);
+  end
+
+endmodule
+
+bind tg_switch tg_transfer_chk u_transfer_chk (
+    .clk(clk),
+    .rst_n(core_rst_n),
+    .ibm_rx_valid(ibm_rx_valid),
+    .ibm_rx_beat(ibm_rx_beat),
+    .ibm_fwd(ibm_fwd),
+    .arb_ibm_grant(arb_ibm_grant),
+    .ibm_arb_release(ibm_arb_release),
+    .xbar_egress_beat(xbar_egress_beat)
+);
