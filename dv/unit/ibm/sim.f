@@ -10,6 +10,7 @@ rtl/ibm/tg_ibm_queues.sv
 rtl/ibm/tg_ibm_reader.sv
 rtl/ibm/tg_ibm.sv
 rtl/chk/tg_ibm_chk.sv
+rtl/chk/tg_page_life_chk.sv
 dv/unit/ibm/tb_ibm_frame.sv
 dv/unit/ibm/tb_ibm_port.sv
 dv/unit/ibm/tb_ibm.sv
