@@ -1,0 +1,191 @@
+// Receive stream and forwarding result of one ingress, built from free inputs.
+// A frame is a header beat and its data beats, one beat on each cycle of the
+// port's valid pattern, and its result comes as an optional early decision
+// at 10G and one final decision before the next header. Every beat carries
+// the frame's sequence number in its low data bits, so that the harness can
+// follow each frame to its egresses.
+module tg_formal_source
+  import tg_pkg::*;
+#(
+    parameter int unsigned PORT  = 0,
+    parameter int unsigned SEQ_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input tg_speed_e speed,
+    input logic [LEN_W-1:0] mtu,
+    input logic [CYCLE_W-1:0] cycle_now,
+    input logic [5:0] phase,
+
+    // Free choices
+    input logic any_start,
+    input logic any_end,
+    input logic [NBYTES_W-1:0] any_nbytes,
+    input logic any_err,
+    input logic [2:0] any_sof_delay,
+    input logic any_fwd,
+    input logic any_final,
+    input logic any_drop,
+    input logic any_mc_class,
+    input logic [NUM_XPORTS-1:0] any_port_map,
+
+    output logic rx_beat_valid,
+    output tg_beat_t rx_beat,
+    output logic [CYCLE_W-1:0] rx_sof_cycle,
+    output tg_fwd_t fwd,
+
+    // Frame facts for the harness
+    output logic [SEQ_W-1:0] frame_seq,
+    output logic frame_last,
+    output logic [WORD_CNT_W-1:0] frame_words,
+    output logic frame_decision,
+    output logic frame_mc_class
+);
+
+  localparam int unsigned PATTERN_PERIOD = 33;
+  localparam int unsigned PATTERN_10G = 8;
+  localparam int unsigned PATTERN_25G = 20;
+  // The receive MAC hands over a header one to three cycles after its /S/
+  // cycle and the first data word (DA and SA) by cycle 5. The first
+  // forwarding result comes seven or eight cycles after /S/, the second when
+  // the table copy serves the paired port first.
+  localparam int unsigned SOF_DELAY_MIN = 1;
+  localparam int unsigned SOF_DELAY_MAX = 3;
+  localparam int unsigned FIRST_DATA_MAX = 5;
+  localparam int unsigned FIRST_RESULT_MIN = 7;
+  localparam int unsigned FIRST_RESULT_MAX = 8;
+
+  localparam logic [NUM_XPORTS-1:0] LINE_PORTS = ~(NUM_XPORTS'(1) << CPU_PORT);
+  localparam logic [NUM_XPORTS-1:0] SELF = NUM_XPORTS'(1) << PORT;
+
+  // Valid pattern
+  logic [5:0] pattern_q;
+  logic [5:0] pattern_step;
+  logic slot;
+
+  assign pattern_step = (speed == SPEED_25G) ? 6'(PATTERN_25G) : 6'(PATTERN_10G);
+  assign slot = pattern_q < pattern_step;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pattern_q <= phase;
+    end else if (pattern_q + pattern_step >= 6'(PATTERN_PERIOD)) begin
+      pattern_q <= pattern_q + pattern_step - 6'(PATTERN_PERIOD);
+    end else begin
+      pattern_q <= pattern_q + pattern_step;
+    end
+  end
+
+  // Frame state
+  logic body_q;
+  logic decided_q;
+  logic early_q;
+  logic [SEQ_W-1:0] seq_q;
+  logic [SEQ_W-1:0] next_seq_q;
+  logic class_q;
+  logic first_q;
+  logic [CYCLE_W-1:0] sof_q;
+  logic [WORD_CNT_W-1:0] beats_q;
+  logic [WORD_CNT_W-1:0] mtu_words;
+  logic header;
+  logic data;
+  logic last;
+  logic short_frame;
+
+  assign mtu_words = WORD_CNT_W'((mtu + LEN_W'(15)) >> 4);
+  assign header = rst_n && !body_q && decided_q && any_start && slot;
+  assign data = body_q && slot;
+  assign last = data && (any_end || (beats_q + 1'b1 == mtu_words));
+  assign short_frame = (LEN_W'(beats_q) << 4) + LEN_W'(any_nbytes) < LEN_W'(FRAME_MIN);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      body_q <= 1'b0;
+      decided_q <= 1'b1;
+      early_q <= 1'b0;
+      seq_q <= '0;
+      next_seq_q <= '0;
+      class_q <= 1'b0;
+      first_q <= 1'b0;
+      sof_q <= '0;
+      beats_q <= '0;
+    end else begin
+      if (header) begin
+        body_q <= 1'b1;
+        decided_q <= 1'b0;
+        early_q <= 1'b0;
+        beats_q <= '0;
+        seq_q <= next_seq_q;
+        next_seq_q <= next_seq_q + 1'b1;
+        first_q <= 1'b1;
+        sof_q <= rx_sof_cycle;
+      end else if (data) begin
+        beats_q <= beats_q + 1'b1;
+        if (last) begin
+          body_q <= 1'b0;
+        end
+      end
+      if (fwd.valid) begin
+        first_q <= 1'b0;
+      end
+      if (fwd.valid && fwd.final_dec) begin
+        decided_q <= 1'b1;
+      end
+      if (fwd.valid && !fwd.final_dec) begin
+        early_q <= 1'b1;
+        class_q <= any_mc_class;
+      end
+    end
+  end
+
+  // Beats
+  always_comb begin
+    rx_beat = '0;
+    rx_beat.hdr = header;
+    rx_beat.sop = data && (beats_q == '0);
+    rx_beat.eop = last;
+    rx_beat.err = last && (any_err || short_frame);
+    rx_beat.nbytes = last ? any_nbytes : NBYTES_W'(LANES);
+    rx_beat.data[SEQ_W-1:0] = header ? next_seq_q : seq_q;
+  end
+
+  assign rx_beat_valid = header || data;
+  assign rx_sof_cycle  = cycle_now - CYCLE_W'(any_sof_delay);
+
+  // Forwarding result, never in the header cycle and never for a second
+  // frame, with an early decision at 10G only
+  logic fwd_open;
+  logic [CYCLE_W-1:0] since_sof;
+  assign since_sof = cycle_now - sof_q;
+  assign fwd_open = !decided_q && (beats_q != '0) &&
+      (!first_q || since_sof >= CYCLE_W'(FIRST_RESULT_MIN));
+
+  always_comb begin
+    fwd = '0;
+    fwd.valid = any_fwd && fwd_open && (any_final || (speed == SPEED_10G && !early_q));
+    fwd.final_dec = any_final;
+    fwd.drop = any_drop;
+    fwd.mc_class = any_mc_class;
+    fwd.port_map = any_drop ? '0 : (any_port_map & LINE_PORTS & ~SELF);
+  end
+
+  // Free choices that the stream depends on
+  always_comb begin
+    if (rst_n) begin
+      assume (any_nbytes >= NBYTES_W'(1) && any_nbytes <= NBYTES_W'(LANES));
+      assume (any_sof_delay >= 3'(SOF_DELAY_MIN) && any_sof_delay <= 3'(SOF_DELAY_MAX));
+      assume (!first_q || fwd.valid || since_sof < CYCLE_W'(FIRST_RESULT_MAX));
+      assume (!(body_q && beats_q == '0) || data || since_sof < CYCLE_W'(FIRST_DATA_MAX));
+      // The class is the DA's, so the early and final decisions agree on it
+      assume (!(early_q && any_fwd) || any_mc_class == class_q);
+    end
+  end
+
+  assign frame_seq = seq_q;
+  assign frame_last = last;
+  assign frame_words = beats_q + 1'b1;
+  assign frame_decision = fwd.valid;
+  assign frame_mc_class = any_mc_class;
+
+endmodule

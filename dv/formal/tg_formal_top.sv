@@ -1,0 +1,384 @@
+// Proof harness: the buffer managers of the line ports, the arbiter, the
+// crossbar and the egress FIFOs of the 4-port build. The receive streams,
+// forwarding results and strobe patterns come from free inputs under
+// assumptions, and every frame carries its sequence number in its data bits
+// so that the checks below can follow it from ingress to egress.
+module tg_formal_top
+  import tg_pkg::*;
+#(
+    parameter int unsigned SEQ_W = `TG_FORMAL_TAG_W
+) (
+    input logic clk,
+
+    // Settings, taken during reset and held
+    input tg_speed_e [NUM_PORTS-1:0] any_speed,
+    input logic [NUM_PORTS-1:0] any_cut_through,
+    input logic [NUM_PORTS-1:0][LEN_W-1:0] any_mtu,
+    input logic [WORD_CNT_W-1:0] any_cut_words,
+    input logic [NUM_PORTS-1:0][5:0] any_rx_phase,
+    input logic [NUM_PORTS-1:0][5:0] any_tx_phase,
+    input logic [CYCLE_W-1:0] any_cycle,
+
+    // Receive streams and decisions
+    input logic [NUM_PORTS-1:0] any_start,
+    input logic [NUM_PORTS-1:0] any_end,
+    input logic [NUM_PORTS-1:0][NBYTES_W-1:0] any_nbytes,
+    input logic [NUM_PORTS-1:0] any_err,
+    input logic [NUM_PORTS-1:0][2:0] any_sof_delay,
+    input logic [NUM_PORTS-1:0] any_fwd,
+    input logic [NUM_PORTS-1:0] any_final,
+    input logic [NUM_PORTS-1:0] any_drop,
+    input logic [NUM_PORTS-1:0] any_mc_class,
+    input logic [NUM_PORTS-1:0][NUM_XPORTS-1:0] any_port_map
+);
+
+  localparam int unsigned SEQS = 1 << SEQ_W;
+  // No frame in a proof is longer than its depth, so counts of 32 words do
+  localparam int unsigned COUNT_W = 5;
+
+  // Reset for the first two cycles
+  logic [1:0] reset_count_q = '0;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    if (reset_count_q != 2'd2) begin
+      reset_count_q <= reset_count_q + 2'd1;
+    end
+  end
+
+  assign rst_n = (reset_count_q == 2'd2);
+
+  // Settings
+  tg_port_cfg_t port_cfg[NUM_XPORTS];
+  tg_port_ctl_t port_ctl;
+  tg_global_cfg_t global_cfg;
+  logic [NUM_XPORTS-1:0] egress_fast_map;
+  logic [NUM_XPORTS-1:0] egress_enable_map;
+  tg_speed_e speed_q[NUM_PORTS];
+  logic [NUM_PORTS-1:0] cut_through_q;
+  logic [LEN_W-1:0] mtu_q[NUM_PORTS];
+  logic [WORD_CNT_W-1:0] cut_words_q;
+  logic [5:0] rx_phase_q[NUM_PORTS];
+  logic [5:0] tx_phase_q[NUM_PORTS];
+  logic [CYCLE_W-1:0] cycle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        speed_q[port] <= any_speed[port];
+        mtu_q[port] <= any_mtu[port];
+        rx_phase_q[port] <= any_rx_phase[port];
+        tx_phase_q[port] <= any_tx_phase[port];
+      end
+      cut_through_q <= any_cut_through;
+      cut_words_q <= any_cut_words;
+      cycle_q <= any_cycle;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!rst_n) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        assume (any_mtu[port] >= LEN_W'(MTU_MIN) && any_mtu[port] <= LEN_W'(MTU_MAX));
+        assume (any_rx_phase[port] < 6'd33 && any_tx_phase[port] < 6'd33);
+      end
+      assume (any_cut_words != '0);
+    end
+  end
+
+  always_comb begin
+    port_ctl = '0;
+    port_ctl.enable = 1'b1;
+    global_cfg = '0;
+    global_cfg.cut_words = cut_words_q;
+    global_cfg.cpu_page_limit = '1;
+    egress_fast_map = '0;
+    egress_enable_map = '0;
+    for (int port = 0; port < NUM_XPORTS; port++) begin
+      port_cfg[port] = '0;
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_cfg[port].speed = speed_q[port];
+      port_cfg[port].cut_through = cut_through_q[port];
+      port_cfg[port].mtu = mtu_q[port];
+      egress_fast_map[port] = (speed_q[port] == SPEED_25G);
+      egress_enable_map[port] = 1'b1;
+    end
+    egress_fast_map[CPU_PORT] = 1'b1;
+  end
+
+  // Sources and buffer managers of the line ports; the CPU port sends nothing
+  tg_fast_req_t ibm_arb_fast_req[NUM_XPORTS];
+  tg_arb_req_t ibm_arb_req[NUM_XPORTS];
+  tg_grant_t arb_ibm_grant[NUM_XPORTS];
+  tg_release_t ibm_arb_release[NUM_XPORTS];
+  tg_xin_t ibm_xbar_beat[NUM_XPORTS];
+  tg_xconn_t arb_xbar_conn[NUM_XPORTS];
+  tg_launch_t arb_egress_launch[NUM_XPORTS];
+  tg_xout_t xbar_egress_beat[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] egress_room_map;
+  logic [NUM_XPORTS-1:0] egress_idle_map;
+  logic [NUM_PORTS-1:0] underrun;
+
+  logic [SEQ_W-1:0] frame_seq[NUM_PORTS];
+  logic [NUM_PORTS-1:0] frame_last;
+  logic [WORD_CNT_W-1:0] frame_words[NUM_PORTS];
+  logic [NUM_PORTS-1:0] frame_decision;
+  logic [NUM_PORTS-1:0] frame_mc_class;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    logic rx_beat_valid;
+    tg_beat_t rx_beat;
+    logic [CYCLE_W-1:0] rx_sof_cycle;
+    tg_fwd_t fwd;
+    // Outputs that the proofs do not follow
+    // verilator lint_off UNUSEDSIGNAL
+    logic [PAGE_CNT_W-1:0] free_pages;
+    logic init_done;
+    tg_ibm_evt_t ibm_stat_evt;
+    // verilator lint_on UNUSEDSIGNAL
+
+    tg_formal_source #(
+        .PORT (port),
+        .SEQ_W(SEQ_W)
+    ) u_source (
+        .clk(clk),
+        .rst_n(rst_n),
+        .speed(speed_q[port]),
+        .mtu(mtu_q[port]),
+        .cycle_now(cycle_q),
+        .phase(rx_phase_q[port]),
+        .any_start(any_start[port]),
+        .any_end(any_end[port]),
+        .any_nbytes(any_nbytes[port]),
+        .any_err(any_err[port]),
+        .any_sof_delay(any_sof_delay[port]),
+        .any_fwd(any_fwd[port]),
+        .any_final(any_final[port]),
+        .any_drop(any_drop[port]),
+        .any_mc_class(any_mc_class[port]),
+        .any_port_map(any_port_map[port]),
+        .rx_beat_valid(rx_beat_valid),
+        .rx_beat(rx_beat),
+        .rx_sof_cycle(rx_sof_cycle),
+        .fwd(fwd),
+        .frame_seq(frame_seq[port]),
+        .frame_last(frame_last[port]),
+        .frame_words(frame_words[port]),
+        .frame_decision(frame_decision[port]),
+        .frame_mc_class(frame_mc_class[port])
+    );
+
+    tg_ibm #(
+        .PORT(port)
+    ) u_ibm (
+        .clk(clk),
+        .rst_n(rst_n),
+        .ctl(port_ctl),
+        .cfg(port_cfg[port]),
+        .global_cfg(global_cfg),
+        .egress_fast_map(egress_fast_map),
+        .egress_enable_map(egress_enable_map),
+        .rx_beat_valid(rx_beat_valid),
+        .rx_beat(rx_beat),
+        .rx_sof_cycle(rx_sof_cycle),
+        .fwd(fwd),
+        .ibm_arb_fast_req(ibm_arb_fast_req[port]),
+        .ibm_arb_req(ibm_arb_req[port]),
+        .arb_ibm_grant(arb_ibm_grant[port]),
+        .ibm_arb_release(ibm_arb_release[port]),
+        .ibm_xbar_beat(ibm_xbar_beat[port]),
+        .egress_room_map(egress_room_map),
+        .free_pages(free_pages),
+        .init_done(init_done),
+        .ibm_stat_evt(ibm_stat_evt)
+    );
+
+    tg_formal_sink u_sink (
+        .clk(clk),
+        .rst_n(rst_n),
+        .speed(speed_q[port]),
+        .cycle_now(cycle_q),
+        .phase(tx_phase_q[port]),
+        .arb_egress_launch(arb_egress_launch[port]),
+        .xbar_egress_beat(xbar_egress_beat[port]),
+        .egress_room(egress_room_map[port]),
+        .egress_idle(egress_idle_map[port]),
+        .underrun(underrun[port])
+    );
+  end
+
+  assign ibm_arb_fast_req[CPU_PORT] = '0;
+  assign ibm_arb_req[CPU_PORT] = '0;
+  assign ibm_arb_release[CPU_PORT] = '0;
+  assign ibm_xbar_beat[CPU_PORT] = '0;
+  assign egress_room_map[CPU_PORT] = 1'b0;
+  assign egress_idle_map[CPU_PORT] = 1'b0;
+
+  tg_arbiter u_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .egress_fast_map(egress_fast_map),
+      .egress_enable_map(egress_enable_map),
+      .egress_idle_map(egress_idle_map),
+      .cpu_room_words('0),
+      .ibm_arb_fast_req(ibm_arb_fast_req),
+      .ibm_arb_req(ibm_arb_req),
+      .arb_ibm_grant(arb_ibm_grant),
+      .ibm_arb_release(ibm_arb_release),
+      .arb_xbar_conn(arb_xbar_conn),
+      .arb_egress_launch(arb_egress_launch)
+  );
+
+  tg_xbar u_xbar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ibm_xbar_beat(ibm_xbar_beat),
+      .arb_xbar_conn(arb_xbar_conn),
+      .xbar_egress_beat(xbar_egress_beat)
+  );
+
+  // Frame facts per ingress, indexed by sequence number
+  logic [COUNT_W-1:0] words_q[NUM_PORTS][SEQS];
+  logic [SEQS-1:0] mc_class_q[NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (frame_last[port]) begin
+        words_q[port][frame_seq[port]] <= COUNT_W'(frame_words[port]);
+      end
+      if (frame_decision[port]) begin
+        mc_class_q[port][frame_seq[port]] <= frame_mc_class[port];
+      end
+    end
+  end
+
+  // Exclusive egress
+  // An egress is owned from its grant until the owning stream is released.
+  logic [NUM_XPORTS-1:0] owned_q;
+  logic [NUM_XPORTS-1:0][PORT_W-1:0] owner_q;
+  logic [NUM_XPORTS-1:0][STREAM_W-1:0] owner_stream_q;
+  logic [NUM_XPORTS-1:0] released;
+  logic [NUM_XPORTS-1:0] granted;
+  logic [NUM_XPORTS-1:0] granted_twice;
+  logic [NUM_XPORTS-1:0][PORT_W-1:0] grant_port;
+  logic [NUM_XPORTS-1:0][STREAM_W-1:0] grant_stream;
+
+  always_comb begin
+    for (int egress = 0; egress < NUM_XPORTS; egress++) begin
+      released[egress] = 1'b0;
+      granted[egress] = 1'b0;
+      granted_twice[egress] = 1'b0;
+      grant_port[egress] = '0;
+      grant_stream[egress] = '0;
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        if (ibm_arb_release[port].valid && owner_q[egress] == PORT_W'(port) &&
+            owner_stream_q[egress] == ibm_arb_release[port].stream) begin
+          released[egress] = owned_q[egress];
+        end
+        if (arb_ibm_grant[port].valid && arb_ibm_grant[port].port_map[egress]) begin
+          granted_twice[egress] = granted[egress];
+          granted[egress] = 1'b1;
+          grant_port[egress] = PORT_W'(port);
+          grant_stream[egress] = arb_ibm_grant[port].stream;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+    end else begin
+      for (int egress = 0; egress < NUM_XPORTS; egress++) begin
+        if (granted[egress]) begin
+          owned_q[egress] <= 1'b1;
+          owner_q[egress] <= grant_port[egress];
+          owner_stream_q[egress] <= grant_stream[egress];
+        end else if (released[egress]) begin
+          owned_q[egress] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar egress = 0; egress < NUM_XPORTS; egress++) begin : g_exclusive
+    always_comb begin
+      if (rst_n) begin
+        exclusive_one_grant : assert (!granted_twice[egress]);
+        exclusive_free_egress : assert (!(granted[egress] && owned_q[egress] && !released[egress]));
+      end
+    end
+  end
+
+  // Whole frames and order at each egress
+  logic in_transfer_q[NUM_PORTS];
+  logic [PORT_W-1:0] transfer_port_q[NUM_PORTS];
+  logic [SEQ_W-1:0] transfer_seq_q[NUM_PORTS];
+  logic [COUNT_W-1:0] transfer_words_q[NUM_PORTS];
+  logic [SEQ_W-1:0] last_seq_q[NUM_PORTS][NUM_PORTS][2];
+  logic last_valid_q[NUM_PORTS][NUM_PORTS][2];
+
+  for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_egress_check
+    tg_xout_t beat;
+    logic [SEQ_W-1:0] beat_seq;
+    logic [1:0] source;
+    logic klass;
+    logic [SEQ_W-1:0] distance;
+
+    assign beat = xbar_egress_beat[egress];
+    assign beat_seq = beat.beat.data[SEQ_W-1:0];
+    assign source = beat.src_port[1:0];
+    assign klass = mc_class_q[source][beat_seq];
+    assign distance = beat_seq - last_seq_q[egress][source][klass];
+
+    always_comb begin
+      if (rst_n && beat.valid) begin
+        whole_line_source : assert (beat.src_port < PORT_W'(NUM_PORTS));
+        if (beat.beat.hdr) begin
+          whole_header_first : assert (!in_transfer_q[egress]);
+          order_per_class :
+          assert (!last_valid_q[egress][source][klass] || (distance != '0 && !distance[SEQ_W-1]));
+        end else begin
+          whole_data_in_transfer : assert (in_transfer_q[egress]);
+          whole_one_source : assert (beat.src_port == transfer_port_q[egress]);
+          whole_one_frame : assert (beat_seq == transfer_seq_q[egress]);
+          if (beat.beat.eop) begin
+            whole_word_count :
+            assert (transfer_words_q[egress] + 1'b1 == words_q[source][beat_seq]);
+          end
+        end
+      end
+      if (rst_n) begin
+        underrun_cut_through : assert (!underrun[egress]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        in_transfer_q[egress] <= 1'b0;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          last_valid_q[egress][port][0] <= 1'b0;
+          last_valid_q[egress][port][1] <= 1'b0;
+        end
+      end else if (beat.valid) begin
+        if (beat.beat.hdr) begin
+          in_transfer_q[egress] <= 1'b1;
+          transfer_port_q[egress] <= beat.src_port;
+          transfer_seq_q[egress] <= beat_seq;
+          transfer_words_q[egress] <= '0;
+          last_seq_q[egress][source][klass] <= beat_seq;
+          last_valid_q[egress][source][klass] <= 1'b1;
+        end else begin
+          transfer_words_q[egress] <= transfer_words_q[egress] + 1'b1;
+          if (beat.beat.eop) begin
+            in_transfer_q[egress] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
