@@ -33,6 +33,7 @@ TOP_DRIVER := dv/scripts/run_top.py
 all: lint test
 
 include tools/tools.mk
+include dv/formal/formal.mk
 
 # Lint
 
