@@ -24,6 +24,8 @@ PROPERTIES = (
      "order holds per ingress, egress and class"),
     ("underrun", "dv/formal/tg_switch.sby",
      "a cut-through frame never underruns its egress"),
+    ("reach", "dv/formal/tg_switch.sby",
+     "every cover point of the harness is reached, so no check above is vacuous"),
     ("round", "dv/formal/tg_arbiter.sby",
      "a queue head is granted within the specification's bound of rounds"),
 )
@@ -52,6 +54,29 @@ def task_options(sby_file, task):
     return mode, depth
 
 
+# The harness of tg_switch.sby is read and narrowed once, here, and each of
+# its tasks reads the result
+MODEL_SCRIPT = ("read_slang -f dv/formal/tg_formal.f --top tg_formal_top; "
+                "prep -top tg_formal_top; flatten; opt_mem; opt -full; opt_mem; opt_clean; "
+                "write_rtlil {model}")
+MODEL_PATH = os.path.join("build", "formal", "model", "tg_formal_top.il")
+
+
+def build_model(timeout):
+    model = os.path.join(ROOT, MODEL_PATH)
+    os.makedirs(os.path.dirname(model), exist_ok=True)
+    if os.path.exists(model):
+        os.remove(model)
+    log = model.replace(".il", ".log")
+    command = ["yosys", "-q", "-l", log, "-p", MODEL_SCRIPT.format(model=model)]
+    try:
+        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.DEVNULL,
+                                stderr=subprocess.STDOUT, timeout=timeout)
+    except (subprocess.TimeoutExpired, FileNotFoundError):
+        return False
+    return result.returncode == 0 and os.path.exists(model)
+
+
 def run_task(task, sby_file, build, timeout):
     folder = os.path.join(build, task)
     shutil.rmtree(folder, ignore_errors=True)
@@ -77,6 +102,9 @@ def run_task(task, sby_file, build, timeout):
             match = re.search(r"failed assertion (\S+) .* step (\d+)", line)
             if match:
                 detail = f"{match.group(1).split('.')[-1]} at step {match.group(2)}"
+            match = re.search(r"[Uu]nreached cover statement at (\S+)", line)
+            if match:
+                detail = f"cover not reached at {match.group(1)}"
             # Without a replayed trace only the miter output is named, so it
             # is looked up in the witness map of the model
             match = re.search(r"Output (\d+) of miter .* asserted in frame (\d+)", line)
@@ -103,18 +131,33 @@ def main():
 
     os.makedirs(args.build, exist_ok=True)
     chosen = [entry for entry in PROPERTIES if not args.tasks or entry[0] in args.tasks]
+    model_ok = True
+    if any(entry[1].endswith("tg_switch.sby") for entry in chosen):
+        model_ok = build_model(args.timeout)
+        if not model_ok:
+            print(f"formal: the harness model did not build (log {MODEL_PATH.replace('.il', '.log')})")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {entry: pool.submit(run_task, entry[0], entry[1], args.build, args.timeout)
-                   for entry in chosen}
+        futures = {}
+        for entry in chosen:
+            if entry[1].endswith("tg_switch.sby") and not model_ok:
+                continue
+            futures[entry] = pool.submit(run_task, entry[0], entry[1], args.build, args.timeout)
 
-    proved = bounded = failed = 0
+    proved = bounded = covered = failed = 0
     for entry in chosen:
         task, sby_file, text = entry
+        if entry not in futures:
+            print(f"formal/{task}: failed (no model): {text}")
+            failed += 1
+            continue
         status, detail, log = futures[entry].result()
         mode, depth = task_options(sby_file, task)
         if status == "pass" and mode == "prove":
             result = "proved"
             proved += 1
+        elif status == "pass" and mode == "cover":
+            result = f"covered within depth {depth}"
+            covered += 1
         elif status == "pass" and mode == "bmc" and depth:
             result = f"bounded to depth {depth}"
             bounded += 1
@@ -126,8 +169,8 @@ def main():
             failed += 1
         print(f"formal/{task}: {result}: {text} (log {os.path.relpath(log, ROOT)})")
 
-    print(f"formal: {proved} proved, {bounded} bounded, {failed} failed")
-    return 0 if failed == 0 and proved + bounded == len(chosen) else 1
+    print(f"formal: {proved} proved, {bounded} bounded, {covered} covered, {failed} failed")
+    return 0 if failed == 0 and proved + bounded + covered == len(chosen) else 1
 
 
 if __name__ == "__main__":

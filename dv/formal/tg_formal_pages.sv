@@ -60,6 +60,7 @@ module tg_formal_pages
   logic [STREAMS-1:0] stream_open_q;
   logic [QUIET_W-1:0] quiet_q;
   logic quiet_now;
+  logic used_q;
 
   assign quiet_now = !frame_open_q && !undecided_q && !rx_beat_valid && (stream_open_q == '0) &&
       !arb_ibm_grant.valid && (ibm_arb_req.uc_req == '0) && (ibm_arb_req.mc_req == '0);
@@ -70,7 +71,11 @@ module tg_formal_pages
       undecided_q <= 1'b0;
       stream_open_q <= '0;
       quiet_q <= '0;
+      used_q <= 1'b0;
     end else begin
+      if (fl_pop) begin
+        used_q <= 1'b1;
+      end
       if (rx_beat_valid && rx_beat.hdr) begin
         frame_open_q <= 1'b1;
         undecided_q  <= 1'b1;

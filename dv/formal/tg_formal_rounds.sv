@@ -29,6 +29,7 @@ module tg_formal_rounds
   logic request[CLASSES][NUM_XPORTS][NUM_PORTS];
   logic granted[CLASSES][NUM_XPORTS][NUM_PORTS];
   logic held[CLASSES][NUM_XPORTS][NUM_PORTS];
+  logic held_q[CLASSES][NUM_XPORTS][NUM_PORTS];
   logic [NUM_PORTS-1:0] granted_other[NUM_XPORTS];
 
   always_comb begin
@@ -57,6 +58,7 @@ module tg_formal_rounds
     for (int c = 0; c < CLASSES; c++) begin
       for (int i = 0; i < NUM_XPORTS; i++) begin
         for (int e = 0; e < NUM_PORTS; e++) begin
+          held_q[c][i][e] <= rst_n && held[c][i][e];
           if (!rst_n || !request[c][i][e] || granted[c][i][e]) begin
             rounds_q[c][i][e] <= '0;
             passes_q[c][i][e] <= '0;
@@ -64,7 +66,9 @@ module tg_formal_rounds
             if (reserve_start[i] && rounds_q[c][i][e] <= COUNT_W'(ROUND_BOUND)) begin
               rounds_q[c][i][e] <= rounds_q[c][i][e] + 1'b1;
             end
-            if (!held[c][i][e]) begin
+            // A grant leaves its register a cycle after the decision, so the
+            // grants that count are those seen a cycle after a held one
+            if (!held_q[c][i][e]) begin
               passes_q[c][i][e] <= '0;
             end else if (granted_other[i][e] && passes_q[c][i][e] <= COUNT_W'(PASS_BOUND)) begin
               passes_q[c][i][e] <= passes_q[c][i][e] + 1'b1;

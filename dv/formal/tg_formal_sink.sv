@@ -133,6 +133,13 @@ module tg_formal_sink
     end
   end
 
+  always_comb begin
+    if (rst_n) begin
+      cover_cut_through_end :
+      cover (in_frame_q && frame_cut_q && strobe && fifo_head_valid && fifo_head.beat.eop);
+    end
+  end
+
   assign underrun = (launch && !head_header) || (in_frame_q && frame_cut_q && strobe && !fifo_head_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,6 +1,6 @@
 // Receive stream and forwarding result of one ingress, built from free inputs.
-// A frame is a header beat and its data beats, one beat on each cycle of the
-// port's valid pattern, and its result comes as an optional early decision
+// A frame is a header beat and its data beats, one data beat on each cycle of
+// the port's valid pattern, and its result comes as an optional early decision
 // at 10G and one final decision before the next header. Every beat carries
 // the frame's sequence number in its low data bits, so that the harness can
 // follow each frame to its egresses.
@@ -49,12 +49,18 @@ module tg_formal_source
   // The receive MAC hands over a header one to three cycles after its /S/
   // cycle and the first data word (DA and SA) by cycle 5. The first
   // forwarding result comes seven or eight cycles after /S/, the second when
-  // the table copy serves the paired port first.
+  // the table copy serves the paired port first. At 25G it is final. At 10G
+  // it is the early decision unless the frame is parsed, and the final one
+  // comes two or three cycles after the third data word or the end, which
+  // is when the parser is done.
   localparam int unsigned SOF_DELAY_MIN = 1;
   localparam int unsigned SOF_DELAY_MAX = 3;
   localparam int unsigned FIRST_DATA_MAX = 5;
   localparam int unsigned FIRST_RESULT_MIN = 7;
   localparam int unsigned FIRST_RESULT_MAX = 8;
+  localparam int unsigned PARSED_RESULT_MIN = 2;
+  localparam int unsigned PARSED_RESULT_MAX = 3;
+  localparam int unsigned PARSE_WORDS = 3;
 
   localparam logic [NUM_XPORTS-1:0] LINE_PORTS = ~(NUM_XPORTS'(1) << CPU_PORT);
   localparam logic [NUM_XPORTS-1:0] SELF = NUM_XPORTS'(1) << PORT;
@@ -85,6 +91,9 @@ module tg_formal_source
   logic [SEQ_W-1:0] next_seq_q;
   logic class_q;
   logic first_q;
+  logic gap_q;
+  logic parsed_q;
+  logic [CYCLE_W-1:0] parsed_cycle_q;
   logic [CYCLE_W-1:0] sof_q;
   logic [WORD_CNT_W-1:0] beats_q;
   logic [WORD_CNT_W-1:0] mtu_words;
@@ -94,7 +103,9 @@ module tg_formal_source
   logic short_frame;
 
   assign mtu_words = WORD_CNT_W'((mtu + LEN_W'(15)) >> 4);
-  assign header = rst_n && !body_q && decided_q && any_start && slot;
+  // The gap and preamble before a frame take at least one cycle of the
+  // pattern, and the header itself comes on any cycle
+  assign header = rst_n && !body_q && decided_q && !gap_q && any_start;
   assign data = body_q && slot;
   assign last = data && (any_end || (beats_q + 1'b1 == mtu_words));
   assign short_frame = (LEN_W'(beats_q) << 4) + LEN_W'(any_nbytes) < LEN_W'(FRAME_MIN);
@@ -108,6 +119,9 @@ module tg_formal_source
       next_seq_q <= '0;
       class_q <= 1'b0;
       first_q <= 1'b0;
+      gap_q <= 1'b0;
+      parsed_q <= 1'b0;
+      parsed_cycle_q <= '0;
       sof_q <= '0;
       beats_q <= '0;
     end else begin
@@ -119,12 +133,22 @@ module tg_formal_source
         seq_q <= next_seq_q;
         next_seq_q <= next_seq_q + 1'b1;
         first_q <= 1'b1;
+        parsed_q <= 1'b0;
         sof_q <= rx_sof_cycle;
       end else if (data) begin
         beats_q <= beats_q + 1'b1;
+        if (!parsed_q && (last || beats_q == WORD_CNT_W'(PARSE_WORDS - 1))) begin
+          parsed_q <= 1'b1;
+          parsed_cycle_q <= cycle_now;
+        end
         if (last) begin
           body_q <= 1'b0;
         end
+      end
+      if (data && last) begin
+        gap_q <= 1'b1;
+      end else if (slot) begin
+        gap_q <= 1'b0;
       end
       if (fwd.valid) begin
         first_q <= 1'b0;
@@ -157,13 +181,21 @@ module tg_formal_source
   // frame, with an early decision at 10G only
   logic fwd_open;
   logic [CYCLE_W-1:0] since_sof;
+  logic [CYCLE_W-1:0] since_parsed;
+  logic final_ok;
+  logic final_due;
   assign since_sof = cycle_now - sof_q;
+  assign since_parsed = cycle_now - parsed_cycle_q;
+  assign final_ok = (speed == SPEED_25G) ? first_q :
+      (parsed_q && since_parsed >= CYCLE_W'(PARSED_RESULT_MIN));
+  assign final_due = (speed == SPEED_10G) && !decided_q && parsed_q &&
+      since_parsed >= CYCLE_W'(PARSED_RESULT_MAX) && since_sof >= CYCLE_W'(FIRST_RESULT_MAX);
   assign fwd_open = !decided_q && (beats_q != '0) &&
       (!first_q || since_sof >= CYCLE_W'(FIRST_RESULT_MIN));
 
   always_comb begin
     fwd = '0;
-    fwd.valid = any_fwd && fwd_open && (any_final || (speed == SPEED_10G && !early_q));
+    fwd.valid = any_fwd && fwd_open && (any_final ? final_ok : (speed == SPEED_10G && first_q));
     fwd.final_dec = any_final;
     fwd.drop = any_drop;
     fwd.mc_class = any_mc_class;
@@ -176,6 +208,7 @@ module tg_formal_source
       assume (any_nbytes >= NBYTES_W'(1) && any_nbytes <= NBYTES_W'(LANES));
       assume (any_sof_delay >= 3'(SOF_DELAY_MIN) && any_sof_delay <= 3'(SOF_DELAY_MAX));
       assume (!first_q || fwd.valid || since_sof < CYCLE_W'(FIRST_RESULT_MAX));
+      assume (!final_due || (fwd.valid && fwd.final_dec));
       assume (!(body_q && beats_q == '0) || data || since_sof < CYCLE_W'(FIRST_DATA_MAX));
       // The class is the DA's, so the early and final decisions agree on it
       assume (!(early_q && any_fwd) || any_mc_class == class_q);

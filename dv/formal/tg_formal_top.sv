@@ -356,6 +356,18 @@ module tg_formal_top
       end
     end
 
+    // Reach of the checks above, at one egress
+    if (egress == 0) begin : g_reach
+      always_comb begin
+        if (rst_n) begin
+          cover_stored_copy : cover (beat.valid && beat.beat.hdr && !beat.cut);
+          cover_second_frame :
+          cover (beat.valid && beat.beat.hdr && last_valid_q[egress][source][klass]);
+          cover_transfer_end : cover (beat.valid && !beat.beat.hdr && beat.beat.eop);
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         in_transfer_q[egress] <= 1'b0;
