@@ -18,6 +18,17 @@ SLANG ?= slang
 PYTHON ?= python3
 MUTANT_JOBS ?= 4
 
+# Every test build counts line, branch and covergroup coverage, so that one
+# make test gives both the results and the data for make coverage
+COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_DIR := $(BUILD)/coverage
+
+# Compiler cache for the generated C++, kept inside the build folder
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+endif
+
 KNOWN_ISSUES := dv/known_issues.txt
 LINT_WAIVERS := rtl/lint_waivers.vlt
 CHK_LIST := rtl/tg_chk.f
@@ -26,10 +37,12 @@ CHK_LIST := rtl/tg_chk.f
 UNIT_DIRS := $(wildcard dv/unit/*/)
 UNIT_NAMES := $(patsubst dv/unit/%/,%,$(UNIT_DIRS))
 
-# Top-level case driver
+# Top-level case driver and its list of cases
 TOP_DRIVER := dv/scripts/run_top.py
+TOP_CASE_LIST := $(PYTHON) -B -c 'import sys; sys.path.insert(0, "$(dir $(TOP_DRIVER))"); \
+	import run_top; print(" ".join(run_top.CASES))'
 
-.PHONY: all lint test elab mutants synth clean test-clean test-summary top-cases
+.PHONY: all lint test elab coverage mutants synth clean test-clean test-summary top-cases
 all: lint test
 
 include tools/tools.mk
@@ -56,11 +69,12 @@ UNIT_RESULTS := $(addprefix $(RESULTS)/unit-,$(addsuffix .result,$(UNIT_NAMES)))
 $(UNIT_RESULTS): $(RESULTS)/unit-%.result: | test-clean
 	@mkdir -p $(BUILD)/unit/$* $(RESULTS)
 	@log=$(BUILD)/unit/$*/test.log; status=fail; \
+	rm -f $(BUILD)/unit/$*/coverage.dat; \
 	if [ ! -f dv/unit/$*/sim.f ] || [ ! -f dv/unit/$*/tb_$*.sv ]; then \
 	  echo "dv/unit/$*: sim.f or tb_$*.sv missing" > $$log; \
-	elif $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2 $(VERILATOR_BUILD_FLAGS) --top-module tb_$* \
-	       -f dv/unit/$*/sim.f -Mdir $(BUILD)/unit/$* -LDFLAGS -lz > $$log 2>&1 \
-	     && $(BUILD)/unit/$*/Vtb_$* +seed=1 >> $$log 2>&1 \
+	elif $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2 $(VERILATOR_BUILD_FLAGS) $(COVERAGE_FLAGS) \
+	       --top-module tb_$* -f dv/unit/$*/sim.f -Mdir $(BUILD)/unit/$* -LDFLAGS -lz > $$log 2>&1 \
+	     && $(BUILD)/unit/$*/Vtb_$* +seed=1 +verilator+coverage+file+$(BUILD)/unit/$*/coverage.dat >> $$log 2>&1 \
 	     && grep -Eq '^$*: [1-9][0-9]* passed, 0 failed$$' $$log; then \
 	  status=pass; \
 	fi; \
@@ -71,44 +85,70 @@ $(UNIT_RESULTS): $(RESULTS)/unit-%.result: | test-clean
 # Top-level cases
 #
 # The driver runs one case a call ("$(TOP_DRIVER) CASE --build DIR") and names
-# its cases in run_top.CASES. The cases run one after another because they
-# share the driver's build of each port count. A case passes only if the
-# driver exits 0 and closes with "CASE: N passed, 0 failed", N above zero. A
-# case named in $(KNOWN_ISSUES) still runs and is reported.
+# its cases in run_top.CASES. Cases run side by side under -j. They share the
+# driver's one build of each port count, which the first case of that size
+# makes while the others wait for it. A case passes only if the driver exits 0
+# and closes with "CASE: N passed, 0 failed", N above zero. A case named in
+# $(KNOWN_ISSUES) still runs and is reported.
 
-top-cases: | test-clean
+TOP_CASES := $(shell $(TOP_CASE_LIST) 2> /dev/null)
+TOP_RESULTS := $(addprefix $(RESULTS)/top-,$(addsuffix .result,$(TOP_CASES)))
+TOP_SIZES := 32 8
+
+# The two builds start ahead of the unit tests, the 32-port one first as it
+# takes longest. A failed build is reported here and counted by each of its
+# cases, which try it again.
+.PHONY: $(addprefix top-build-,$(TOP_SIZES))
+$(addprefix top-build-,$(TOP_SIZES)): top-build-%:
+	@mkdir -p $(BUILD)/top
+	@if $(PYTHON) -B -c 'import sys; sys.path.insert(0, "$(dir $(TOP_DRIVER))"); import run_top; \
+	     sys.exit(run_top.build($*, "$(CURDIR)/$(BUILD)/dv", False, "$(CURDIR)") is None)' \
+	     > $(BUILD)/top/build-$*.log 2>&1; then \
+	  echo "top: $*-port testbench built"; \
+	else \
+	  echo "top: $*-port testbench did not build (log $(BUILD)/top/build-$*.log)"; \
+	  tail -n 20 $(BUILD)/top/build-$*.log; \
+	fi
+
+.PHONY: $(TOP_RESULTS)
+$(TOP_RESULTS): $(RESULTS)/top-%.result: | test-clean
+	@mkdir -p $(BUILD)/top $(RESULTS)
+	@log=$(BUILD)/top/$*.log; status=fail; \
+	rm -f $(BUILD)/dv/runs/$*/coverage.dat; \
+	if $(PYTHON) -B $(TOP_DRIVER) $* --build $(CURDIR)/$(BUILD)/dv > $$log 2>&1 \
+	   && grep -Eq "^$*: [1-9][0-9]* passed, 0 failed$$" $$log; then \
+	  status=pass; \
+	fi; \
+	echo "top/$* $$status" > $@; \
+	echo "top/$*: $$status (log $$log)"; \
+	if [ $$status = fail ]; then tail -n 20 $$log; fi
+
+# A driver that is missing or names no case is a failure of its own
+top-cases: $(TOP_RESULTS) | test-clean
 	@mkdir -p $(BUILD)/top $(RESULTS)
 	@if [ ! -f $(TOP_DRIVER) ]; then \
 	  echo "top/driver fail" > $(RESULTS)/top-driver.result; \
 	  echo "top: $(TOP_DRIVER) missing, counted as a failure"; \
-	elif ! cases=$$($(PYTHON) -B -c 'import sys; sys.path.insert(0, "$(dir $(TOP_DRIVER))"); \
-	       import run_top; print(" ".join(run_top.CASES))' 2> $(BUILD)/top/list.log) \
-	     || [ -z "$$cases" ]; then \
+	elif [ -z "$(TOP_CASES)" ]; then \
+	  $(TOP_CASE_LIST) > $(BUILD)/top/list.log 2>&1 || true; \
 	  echo "top/list fail" > $(RESULTS)/top-list.result; \
 	  echo "top: no case list from the driver (log $(BUILD)/top/list.log)"; \
-	else \
-	  for case in $$cases; do \
-	    log=$(BUILD)/top/$$case.log; status=fail; \
-	    if $(PYTHON) -B $(TOP_DRIVER) $$case --build $(CURDIR)/$(BUILD)/dv > $$log 2>&1 \
-	       && grep -Eq "^$$case: [1-9][0-9]* passed, 0 failed$$" $$log; then \
-	      status=pass; \
-	    fi; \
-	    echo "top/$$case $$status" > $(RESULTS)/top-$$case.result; \
-	    echo "top/$$case: $$status (log $$log)"; \
-	    if [ $$status = fail ]; then tail -n 20 $$log; fi; \
-	  done; \
 	fi
 
 test-clean:
 	@rm -rf $(RESULTS)
 
-test: $(UNIT_RESULTS) top-cases
+test: $(addprefix top-build-,$(TOP_SIZES)) $(UNIT_RESULTS) top-cases
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) test-summary
 
 # Known issues name top-level cases only, the first word of a line; a unit
-# test never fails quietly.
+# test never fails quietly. A test that left no result is a failure.
 test-summary:
 	@passed=0; failed=0; blocking=0; \
+	for file in $(UNIT_RESULTS) $(TOP_RESULTS); do \
+	  [ -e "$$file" ] || { name=$$(basename $$file .result); name=$${name/-//}; \
+	    echo "$$name fail" > $$file; echo "$$name: no result"; }; \
+	done; \
 	for file in $(RESULTS)/*.result; do \
 	  [ -e "$$file" ] || continue; \
 	  read -r name status < "$$file"; \

@@ -2,6 +2,7 @@
 """Generates, builds, runs and checks one top-level case."""
 
 import argparse
+import fcntl
 import hashlib
 import importlib
 import os
@@ -45,21 +46,31 @@ def build(ports, build_root, force, root):
     folder = os.path.join(build_root, f"obj_{ports}")
     binary = os.path.join(folder, "tg_tb")
     stamp = os.path.join(folder, "source.sha256")
-    digest = source_digest(root, file_list)
-    if not force and os.path.exists(binary) and os.path.exists(stamp):
-        with open(stamp) as handle:
-            if handle.read() == digest:
-                return binary
-    os.makedirs(folder, exist_ok=True)
     command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "--build-jobs", "2",
                "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
                # Many small C++ files at -O1: the 32-port model otherwise spends hours in
                # the compiler on one file
                "--output-split", "20000", "--output-split-cfuncs", "2000",
                "-MAKEFLAGS", "OPT_FAST=-O1",
+               # Every run also writes coverage.dat into its folder for make coverage
+               "--coverage-line", "--coverage-user",
                "--top-module", "tg_tb_top", "-f", file_list, "-f", "dv/tb/tg_tb.f",
                "-Mdir", folder, "-o", "tg_tb"]
     command += os.environ.get("TG_DV_VERILATOR_ARGS", "").split()
+    digest = source_digest(root, file_list + " ".join(command))
+    os.makedirs(folder, exist_ok=True)
+    # Cases run side by side: the first one of a size builds, the others wait on
+    # the lock and then find the build current
+    with open(os.path.join(folder, "build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return build_locked(command, folder, binary, stamp, digest, force, root, file_list)
+
+
+def build_locked(command, folder, binary, stamp, digest, force, root, file_list):
+    if not force and os.path.exists(binary) and os.path.exists(stamp):
+        with open(stamp) as handle:
+            if handle.read() == digest:
+                return binary
     log_path = os.path.join(folder, "build.log")
     with open(log_path, "w") as log:
         result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT)
