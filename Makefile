@@ -166,6 +166,21 @@ test-summary:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$blocking -eq 0 ]
 
+# Coverage
+#
+# Merges the data that the last make test left beside every unit test and
+# top-level case, and builds nothing. Line and branch coverage of rtl/ must
+# reach 90% each and every covergroup bin must be hit, unless the shortfall is
+# named in $(KNOWN_ISSUES) (coverage-lines, coverage-branches or
+# cover/<bin>). Exclusions and the case that should hit each bin are listed
+# in dv/coverage/.
+
+coverage:
+	@cases=$$($(TOP_CASE_LIST)) || { echo "coverage: no case list from $(TOP_DRIVER)"; exit 1; }; \
+	data="$(foreach name,$(UNIT_NAMES),$(BUILD)/unit/$(name)/coverage.dat)"; \
+	for case in $$cases; do data="$$data $(BUILD)/dv/runs/$$case/coverage.dat"; done; \
+	$(PYTHON) -B dv/scripts/coverage.py --out $(COVERAGE_DIR) $$data
+
 # Mutants
 
 mutants:
