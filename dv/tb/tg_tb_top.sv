@@ -94,6 +94,29 @@ module tg_tb_top;
       .pps_out(dut_tb_pps)
   );
 
+  tg_tb_cover cover_points (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_valid(tb_dut_rx_valid),
+      .rx_data(tb_dut_rx_data),
+      .rx_ctrl(tb_dut_rx_ctrl),
+      .tx_strobe(tb_dut_tx_strobe),
+      .tx_data(dut_tb_tx_data),
+      .tx_ctrl(dut_tb_tx_ctrl),
+      .awaddr(tb_dut_awaddr),
+      .awvalid(tb_dut_awvalid),
+      .awready(dut_tb_awready),
+      .wdata(tb_dut_wdata),
+      .wvalid(tb_dut_wvalid),
+      .wready(dut_tb_wready),
+      .araddr(tb_dut_araddr),
+      .arvalid(tb_dut_arvalid),
+      .arready(dut_tb_arready),
+      .rdata(dut_tb_rdata),
+      .rvalid(dut_tb_rvalid),
+      .rready(tb_dut_rready)
+  );
+
   // Models
   tg_pcs_rx_model rx_model[NUM_PORTS];
   tg_pcs_tx_model tx_model[NUM_PORTS];
