@@ -46,7 +46,11 @@ def build(ports, build_root, force, root):
     folder = os.path.join(build_root, f"obj_{ports}")
     binary = os.path.join(folder, "tg_tb")
     stamp = os.path.join(folder, "source.sha256")
-    command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "--build-jobs", "2",
+    # The C++ is compiled in four times as many pieces as there are jobs, so that
+    # the pieces stay small and the jobs finish together
+    jobs = max(1, int(os.environ.get("TG_DV_BUILD_JOBS", "2")))
+    command = ["verilator", "--binary", "--timing", "--assert", "-j", "2",
+               "--build-jobs", str(jobs), "--output-groups", str(4 * jobs),
                "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
                # Many small C++ files at -O1: the 32-port model otherwise spends hours in
                # the compiler on one file
