@@ -37,10 +37,15 @@ CHK_LIST := rtl/tg_chk.f
 UNIT_DIRS := $(wildcard dv/unit/*/)
 UNIT_NAMES := $(patsubst dv/unit/%/,%,$(UNIT_DIRS))
 
-# Top-level case driver and its list of cases
+# Top-level case driver and its list of cases. Cases written for the 32-port
+# build (a ports argument of 32) are listed last, so that while that build is
+# still compiling the 8-port cases are not held up behind them.
 TOP_DRIVER := dv/scripts/run_top.py
-TOP_CASE_LIST := $(PYTHON) -B -c 'import sys; sys.path.insert(0, "$(dir $(TOP_DRIVER))"); \
-	import run_top; print(" ".join(run_top.CASES))'
+TOP_CASE_LIST := $(PYTHON) -B -c 'import os, re, sys; \
+	sys.path.insert(0, "$(dir $(TOP_DRIVER))"); import run_top; \
+	path = lambda case: os.path.join("dv", "tests", "cases", case + ".py"); \
+	large = lambda case: os.path.exists(path(case)) and bool(re.search(r"def build\(seed, ports=32\)", open(path(case)).read())); \
+	print(" ".join(sorted(run_top.CASES, key=large)))'
 
 .PHONY: all lint test elab coverage mutants synth clean test-clean test-summary top-cases
 all: lint test
