@@ -227,7 +227,9 @@ module tg_tb_cover
   endfunction
 
   function automatic bit any_in_frame(int side);
-    foreach (in_frame[side][port]) if (in_frame[side][port]) return 1'b1;
+    for (int port = 0; port < PORTS; port++) begin
+      if (in_frame[side][port]) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -270,7 +272,7 @@ module tg_tb_cover
   function automatic int find_record(int port);
     longint unsigned key = frame_key(1, port);
     if (!by_key.exists(key)) return -1;
-    foreach (by_key[key][i]) begin
+    for (int i = 0; i < by_key[key].size(); i++) begin
       int index = by_key[key][i];
       if (records[index].key == key && !records[index].egress_seen[port]) return index;
     end
