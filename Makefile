@@ -149,6 +149,7 @@ test: $(addprefix top-build-,$(TOP_SIZES)) $(UNIT_RESULTS) top-cases
 # Known issues name top-level cases only, the first word of a line; a unit
 # test never fails quietly. A test that left no result is a failure.
 test-summary:
+	@mkdir -p $(RESULTS)
 	@passed=0; failed=0; blocking=0; \
 	for file in $(UNIT_RESULTS) $(TOP_RESULTS); do \
 	  [ -e "$$file" ] || { name=$$(basename $$file .result); name=$${name/-//}; \
