@@ -3,6 +3,7 @@
 
 import argparse
 import contextlib
+import importlib
 import io
 import json
 import os
@@ -411,6 +412,16 @@ def check_udp(tally, matcher):
                     f"computed {computed:04x}")
 
 
+def case_checks(name):
+    """Extra checks that a case module defines as check(tally, expected, log, matcher)."""
+    cases = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+    if not os.path.exists(os.path.join(cases, name + ".py")):
+        return None
+    if cases not in sys.path:
+        sys.path.insert(0, cases)
+    return getattr(importlib.import_module(name), "check", None)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -442,6 +453,9 @@ def main():
     check_tshark(tally, matcher, args.folder)
     cpu_delivered = check_cpu(tally, expected, log, delta)
     check_counters(tally, expected, log)
+    extra = case_checks(scenario["name"])
+    if extra is not None:
+        extra(tally, expected, log, matcher)
 
     limits = scenario.get("notes", {})
     musts = sum(1 for copy in expected.copies if copy.must)
