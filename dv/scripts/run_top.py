@@ -21,6 +21,9 @@ CASES = ("unicast_e2e", "bad_fcs_stomp", "untag_pad", "multicast_split", "speed_
          "aliased_groups_10g", "two_slow_egresses",
          "multicast_10g_25g", "cut_25g_to_10g_and_admission")
 
+# Settings across their range, corner cases, tables to capacity and resets
+CASES += ("bad_fcs_late_copies",)
+
 
 def source_digest(root, file_list):
     """Digest of every testbench and RTL source, so a stale build is never reused."""
