@@ -22,7 +22,8 @@ CASES = ("unicast_e2e", "bad_fcs_stomp", "untag_pad", "multicast_split", "speed_
          "multicast_10g_25g", "cut_25g_to_10g_and_admission")
 
 # Settings across their range, corner cases, tables to capacity and resets
-CASES += ("bad_fcs_late_copies", "mtu_range")
+CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
+          "cpu_limit_edge")
 
 
 def source_digest(root, file_list):
