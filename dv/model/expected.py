@@ -80,6 +80,7 @@ class Expected:
         self.events = events
 
         for cycle, _, kind, payload in events:
+            self.switch.now = cycle
             if kind == "reset":
                 self.switch.reset()
             elif kind == "write":

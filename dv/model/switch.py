@@ -69,6 +69,7 @@ class Copy:
         self.__dict__.update(fields)
 
     def render(self, timebase, departure, lane8):
+        self.take_tx_settings(departure)
         body = self.body
         if self.ptp and self.ptp_ok:
             _, departure_fr = tb.port_stamp(timebase, departure, lane8, self.egress_speed,
@@ -89,6 +90,16 @@ class Copy:
         elif self.untagged:
             body = eth.pad(body)
         return eth.stomp(body) if self.stomp else eth.with_fcs(body)
+
+    def take_tx_settings(self, departure):
+        """The egress takes a committed set when its next frame departs."""
+        later = [settings for cycle, settings in getattr(self, "tx_history", ())
+                 if cycle < departure]
+        if later:
+            settings = later[-1]
+            self.trailer = settings.trailer
+            self.ptp = settings.ptp
+            self.tx_comp = settings.tx_comp
 
     def uses_time(self):
         return bool(self.trailer) or (bool(self.ptp) and self.ptp_ok)
@@ -133,6 +144,8 @@ class Switch:
         self.held = {port: [] for port in ports}
         self.multicast_head = {port: -10**9 for port in ports}
         self.table_status = []
+        self.now = 0
+        self.tx_history = {port: [] for port in ports}
 
     @property
     def device_id(self):
@@ -154,6 +167,7 @@ class Switch:
         elif address == reg.COMMIT and data & 1:
             for port, values in self.shadow.items():
                 self.active[port] = PortSettings(values)
+                self.tx_history[port].append((self.now, self.active[port]))
         elif address == reg.TBL_CMD:
             self.table_command(data & 0xF, (data >> 4) & 3)
         elif reg.PORT_BASE <= address < reg.PORT_BASE + (self.num_ports + 1) * reg.PORT_STRIDE:
@@ -368,7 +382,7 @@ class Switch:
                         egress_speed=out.speed, ingress_speed=in_speed, rx_comp=settings.rx_comp,
                         sof_cycle=sof, sof_lane8=lane8, device_id=self.device_id,
                         must=record.get("must", True), ptp_ok=ptp_ok,
-                        untagged=len(edited) < len(body))
+                        untagged=len(edited) < len(body), tx_history=self.tx_history[egress])
             queue_key = (ingress, egress, decision["mc_class"])
             idle = (self.egress_free[egress] + IDLE_MARGIN <= sof
                     and self.egress_last_request[egress] + NEAR_REQUEST <= sof
