@@ -297,10 +297,15 @@ def check_bus(tally, expected, log, scenario):
         wanted = reg.RESP_OKAY if reg.mapped(address, expected.num_ports) else reg.RESP_SLVERR
         tally.check("register", response == wanted, f"write {address:04x} at {issue} resp "
                     f"{response}")
+    # A case may judge the status of some table commands itself (an insert that may not fit)
+    own_status = set(scenario.get("notes", {}).get("table_status_own", ()))
+    table_polls = 0
     for issue, done, address, data, response, matched in log.polls:
         tally.check("poll", matched == 1, f"poll of {address:04x} from {issue} gave up, last "
                     f"{data:08x}")
-        if address == reg.TBL_STATUS and matched:
+        if address == reg.TBL_STATUS:
+            table_polls += 1
+        if address == reg.TBL_STATUS and matched and table_polls - 1 not in own_status:
             tally.check("table", (data >> 2) & 7 == 0, f"table command status {(data >> 2) & 7}")
     for ident in list(expected.frames) + list(expected.injects):
         tally.check("stimulus", ident in log.rx or ident in log.injects,
@@ -413,7 +418,7 @@ def check_udp(tally, matcher):
 
 
 def case_checks(name):
-    """Extra checks that a case module defines as check(tally, expected, log, matcher)."""
+    """Extra checks that a case module defines as check(tally, expected, log, matcher, scenario)."""
     cases = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
     if not os.path.exists(os.path.join(cases, name + ".py")):
         return None
@@ -455,7 +460,7 @@ def main():
     check_counters(tally, expected, log)
     extra = case_checks(scenario["name"])
     if extra is not None:
-        extra(tally, expected, log, matcher)
+        extra(tally, expected, log, matcher, scenario)
 
     limits = scenario.get("notes", {})
     musts = sum(1 for copy in expected.copies if copy.must)

@@ -23,7 +23,8 @@ CASES = ("unicast_e2e", "bad_fcs_stomp", "untag_pad", "multicast_split", "speed_
 
 # Settings across their range, corner cases, tables to capacity and resets
 CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
-          "cpu_limit_edge")
+          "cpu_limit_edge", "table_capacity",
+          "egress_settings")
 
 
 def source_digest(root, file_list):
@@ -137,7 +138,7 @@ def main():
 
     plusargs = [f"+stimulus={os.path.join(folder, 'stimulus.txt')}",
                 f"+log={os.path.join(folder, 'tb_log.txt')}", f"+seed={args.seed}",
-                f"+max_cycles={args.max_cycles}"]
+                f"+max_cycles={max(args.max_cycles, stimulus.notes.get('max_cycles', 0))}"]
     if args.four_state:
         # The four-state simulator's command line comes from the tool settings
         template = os.environ.get("TG_FOUR_STATE_SIM")

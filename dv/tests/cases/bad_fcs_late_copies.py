@@ -58,7 +58,7 @@ def build(seed):
     return stimulus
 
 
-def check(tally, expected, log, matcher):
+def check(tally, expected, log, matcher, scenario):
     """Every bad frame must have reached the wire on at least two ports before its verdict."""
     stomped = {}
     for copy, frame in matcher.matched:

@@ -49,7 +49,7 @@ def build(seed, name="jumbo_trailer_full_buffer", limit=LIMIT, targets=TARGETS):
     return stimulus
 
 
-def check(tally, expected, log, matcher):
+def check(tally, expected, log, matcher, scenario):
     """The CPU queue must have reached its limit, so the jumbo met a nearly full buffer."""
     reads = [read for read in log.reads
              if read[2] == reg.counter_reg(INGRESS, "drop_cpu_limit")]
