@@ -24,7 +24,8 @@ CASES = ("unicast_e2e", "bad_fcs_stomp", "untag_pad", "multicast_split", "speed_
 # Settings across their range, corner cases, tables to capacity and resets
 CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
           "cpu_limit_edge", "table_capacity",
-          "egress_settings")
+          "egress_settings", "tx_commit_stored",
+          "group_rewrite_inflight")
 
 
 def source_digest(root, file_list):
