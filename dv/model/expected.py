@@ -23,7 +23,50 @@ class Expected:
         self.releases = [release for _, release in log.resets]
         self.block_windows = [(start, release) for start, release in log.resets[1:]]
         self.port_windows = self.soft_reset_windows(log)
+        self.stopped = self.stopped_windows(log)
+        self.init_windows = self.before_init(log)
+        # A case may hold frames that start right after a port restarts to the normal rules
+        self.restart_slack = 0 if scenario.get("notes", {}).get("strict_restart") else 40
         self.replay(scenario, log)
+
+    def stopped_windows(self, log):
+        """(port, start, end) in which a port is surely stopped: from the response of the
+        write that stops it to the issue of the write that restarts it."""
+        windows = []
+        open_since = {}
+        for issue, done, address, data, _ in log.writes:
+            if not reg.PORT_BASE <= address < reg.CNT_BASE:
+                continue
+            port, offset = divmod(address - reg.PORT_BASE, reg.PORT_STRIDE)
+            if offset != reg.PORT_CTRL:
+                continue
+            quiet = (data & 2) or not (data & 1)
+            if quiet and port not in open_since:
+                open_since[port] = done
+            elif not quiet and port in open_since:
+                windows.append((port, open_since.pop(port), issue))
+        windows += [(port, start, 10**12) for port, start in open_since.items()]
+        return windows
+
+    @staticmethod
+    def before_init(log):
+        """(release, last cycle surely before init_done) for every block reset: init_done was
+        still clear when the first poll of STATUS after the release was issued."""
+        windows = []
+        for _, release in log.resets:
+            polls = [(issue, done) for issue, done, address, *_ in log.polls
+                     if address == reg.STATUS and issue >= release]
+            # A poll that took one read says nothing about the cycles before it
+            if polls and min(polls)[1] - min(polls)[0] > 3:
+                windows.append((release, min(polls)[0]))
+        return windows
+
+    def ignored(self, port, sof):
+        """A frame that starts while its port is stopped or before init is not even counted."""
+        if any(window_port == port and start < sof < end for window_port, start, end in
+               self.stopped):
+            return True
+        return any(release <= sof < first_poll for release, first_poll in self.init_windows)
 
     def soft_reset_windows(self, log):
         """(port, start, end) where a port was disabled or in soft reset."""
@@ -53,7 +96,8 @@ class Expected:
                    for start, release in self.block_windows)
 
     def near_port_reset(self, port, sof, end):
-        return any(window_port == port and sof <= finish + 40 and end + RESET_SLACK >= start
+        return any(window_port == port and sof <= finish + self.restart_slack
+                   and end + RESET_SLACK >= start
                    for window_port, start, finish in self.port_windows)
 
     def replay(self, scenario, log):
@@ -113,6 +157,10 @@ class Expected:
     def frame(self, log, ident, sof, lane):
         record = self.frames[ident]
         eof = log.rx_end.get(ident, sof)
+        if self.ignored(record["port"], sof):
+            self.results[ident] = {"ignored": True, "error": None, "copies": [], "cpu": None,
+                                   "decision_stomps": 0}
+            return
         result = self.switch.receive(record, sof, lane == 8, eof)
         self.results[ident] = result
         ingress = record["port"]

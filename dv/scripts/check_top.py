@@ -333,6 +333,8 @@ def check_counters(tally, expected, log):
             for ident, (rx_port, sof, _) in log.rx.items():
                 if rx_port != port or log.rx_end.get(ident, issue) >= issue:
                     continue
+                if expected.results.get(ident, {}).get("ignored"):
+                    continue
                 error = expected.results.get(ident, {}).get("error")
                 if name == "rx_frames" or COUNTED_ERRORS.get(error) == name:
                     wanted += 1
