@@ -98,7 +98,10 @@ class FrameMatcher:
     def run(self):
         for frame in self.log.tx:
             if frame.broken:
-                if self.expected.in_reset_window(frame.port, frame.cycle):
+                # A reset may cut a frame anywhere along its length
+                end = frame.cycle + len(frame.data) // 4 + 8
+                if (self.expected.in_reset_window(frame.port, frame.cycle)
+                        or self.expected.touches_reset({frame.port}, frame.cycle, end)):
                     self.casualties.append(frame)
                 else:
                     self.broken.append(frame)
