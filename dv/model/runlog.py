@@ -35,6 +35,7 @@ class RunLog:
         self.reads = []
         self.polls = []
         self.aborts = []
+        self.taken = []
         self.resets = []
         self.epochs = {0: None}
         self.end = None
@@ -81,6 +82,8 @@ class RunLog:
                                int(values[5])))
         elif kind == "bustimeout":
             self.violations.append(("bus timeout", values))
+        elif kind == "taken":
+            self.taken.append((int(values[0]), int(values[1], 16)))
         elif kind == "abort":
             self.aborts.append((int(values[0]), int(values[1], 16)))
         elif kind == "reset":

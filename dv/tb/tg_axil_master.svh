@@ -76,6 +76,7 @@ class tg_axil_master;
     end
     case (state)
       BUS_WRITE: begin
+        if (awvalid && awready) $fdisplay(log_fd, "taken %0d %04x", cycle, head.address);
         if (awvalid && awready) awvalid = 1'b0;
         if (wvalid && wready) wvalid = 1'b0;
         if (!awvalid && !wvalid) state = BUS_WRITE_RESPONSE;
@@ -91,6 +92,7 @@ class tg_axil_master;
       end
       BUS_READ: begin
         if (arvalid && arready) begin
+          $fdisplay(log_fd, "taken %0d %04x", cycle, head.address);
           arvalid = 1'b0;
           state   = BUS_READ_RESPONSE;
         end
