@@ -50,15 +50,20 @@ class Expected:
 
     @staticmethod
     def before_init(log):
-        """(release, last cycle surely before init_done) for every block reset: init_done was
-        still clear when the first poll of STATUS after the release was issued."""
+        """(release, cycle) for every block reset, where init_done was still clear up to the
+        cycle: the next to last read of the first poll of STATUS after the release."""
         windows = []
         for _, release in log.resets:
             polls = [(issue, done) for issue, done, address, *_ in log.polls
                      if address == reg.STATUS and issue >= release]
+            if not polls:
+                continue
+            issue, done = min(polls)
+            reads = [cycle for cycle, address in log.taken
+                     if address == reg.STATUS and issue <= cycle <= done]
             # A poll that took one read says nothing about the cycles before it
-            if polls and min(polls)[1] - min(polls)[0] > 3:
-                windows.append((release, min(polls)[0]))
+            if len(reads) >= 2:
+                windows.append((release, reads[-2]))
         return windows
 
     def ignored(self, port, sof):
@@ -172,7 +177,7 @@ class Expected:
                 copy.fixed_cycle = None
             self.copies.append(copy)
         if result["cpu"] is not None:
-            if disturbed:
+            if disturbed or self.near_port_reset(self.num_ports, sof, eof):
                 result["cpu"].must = False
             self.cpu_copies.append(result["cpu"])
 
