@@ -25,7 +25,8 @@ CASES = ("unicast_e2e", "bad_fcs_stomp", "untag_pad", "multicast_split", "speed_
 CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
           "cpu_limit_edge", "table_capacity",
           "egress_settings", "tx_commit_stored",
-          "group_rewrite_inflight", "reset_first_access")
+          "group_rewrite_inflight", "reset_first_access",
+          "overload_random", "head_wait_directed")
 
 
 def source_digest(root, file_list):
