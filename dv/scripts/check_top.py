@@ -224,8 +224,17 @@ def check_frames(tally, expected, log, delta):
     return matcher, latencies
 
 
+def reset_between(expected, port, first, last):
+    """True when the port was stopped or the block reset between two of its frames."""
+    starts = [start for window_port, start, _ in expected.port_windows if window_port == port]
+    starts += [start for start, _ in expected.block_windows]
+    return any(first < start <= last for start in starts)
+
+
 def check_wire(tally, expected, log):
     deficits = {}
+    last_start = {}
+    short_gaps = []
     for frame in log.tx:
         if frame.broken:
             continue
@@ -238,12 +247,23 @@ def check_wire(tally, expected, log):
         wanted = bytes(b ^ 0xFF for b in crc) if frame.error else crc
         tally.check("zlib-fcs", tail == wanted, f"port {frame.port} cycle {frame.cycle} FCS "
                     f"{tail.hex()} error {frame.error}")
-        # A long idle clears the deficit; the first frame of a port has no gap to check
-        deficit = max(0, deficits.get(frame.port, 0) + 12 - frame.gap)
+        # Every gap is at least d + 5, with d the deficit before it. The deficit starts at 0
+        # after a stop or reset of the port; the first frame of a port has no gap to check.
+        if reset_between(expected, frame.port, last_start.get(frame.port, -1), frame.cycle):
+            deficits[frame.port] = 0
+        before = deficits.get(frame.port, 0)
+        deficit = max(0, before + 12 - frame.gap)
         deficits[frame.port] = deficit
+        last_start[frame.port] = frame.cycle
         if frame.gap < 10**4:
-            tally.check("gap", deficit <= DEFICIT_MAX, f"port {frame.port} cycle {frame.cycle} "
-                        f"gap {frame.gap} bytes, idle deficit {deficit}")
+            tally.check("gap", frame.gap >= before + 12 - DEFICIT_MAX and deficit <= DEFICIT_MAX,
+                        f"port {frame.port} cycle {frame.cycle} gap {frame.gap} bytes, idle "
+                        f"deficit {before} before it")
+            if frame.gap <= 12 + DEFICIT_MAX:
+                short_gaps.append(frame.gap)
+    if short_gaps:
+        print(f"gaps of 19 bytes or less: {len(short_gaps)}, {min(short_gaps)} to "
+              f"{max(short_gaps)} bytes, mean {sum(short_gaps) / len(short_gaps):.2f}")
     for kind, values in log.violations:
         tally.check("protocol", False, f"{kind} violation {' '.join(values)}")
 

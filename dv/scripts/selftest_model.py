@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Self-test of the reference model and of the pcap and tshark path, without the design."""
 
+import contextlib
+import io
 import os
 import struct
 import subprocess
@@ -23,7 +25,7 @@ from model.runlog import TxFrame  # noqa: E402
 from model.switch import Copy, Switch  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from check_top import Tally, write_pcap  # noqa: E402
+from check_top import Tally, check_wire, write_pcap  # noqa: E402
 
 
 def check_fcs(tally):
@@ -204,6 +206,33 @@ def check_tshark(tally):
         tally.check("tshark", rows[2][0] == "0", f"stomped frame row {rows[2]}")
 
 
+def check_gap_rule(tally):
+    """The gap check takes the deficit idle pattern and fails any gap below d + 5."""
+    class Quiet:
+        port_windows = []
+        block_windows = []
+
+        @staticmethod
+        def touches_reset(*_):
+            return False
+
+    class Log:
+        violations = []
+
+    def failures(gaps):
+        log = Log()
+        log.tx = [TxFrame(0, 40 * index, 0, gap, 0, 1, eth.with_fcs(bytes(60)))
+                  for index, gap in enumerate(gaps)]
+        inner = Tally()
+        with contextlib.redirect_stdout(io.StringIO()):
+            check_wire(inner, Quiet(), log)
+        return inner.groups.get("gap", (0, 0))
+
+    tally.check("gap", failures([100000, 5, 12, 19, 8, 16, 12, 9, 15]) == (8, 0))
+    tally.check("gap", failures([100000, 5, 11])[1] == 1, "gap 11 after a deficit of 7")
+    tally.check("gap", failures([100000, 4])[1] == 1, "gap of 4 bytes")
+
+
 def main():
     tally = Tally()
     check_fcs(tally)
@@ -215,6 +244,7 @@ def main():
     check_untag_trailer(tally)
     check_early(tally)
     check_tshark(tally)
+    check_gap_rule(tally)
     print(f"model-selftest: {tally.passed} passed, {tally.failed} failed")
     return 0 if tally.failed == 0 else 1
 
