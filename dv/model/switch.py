@@ -381,7 +381,7 @@ class Switch:
                         trailer=out.trailer, ptp=out.ptp, tx_comp=out.tx_comp,
                         egress_speed=out.speed, ingress_speed=in_speed, rx_comp=settings.rx_comp,
                         sof_cycle=sof, sof_lane8=lane8, device_id=self.device_id,
-                        must=record.get("must", True), ptp_ok=ptp_ok,
+                        must=record.get("must", True), ptp_ok=ptp_ok, ingress_mtu=settings.mtu,
                         untagged=len(edited) < len(body), tx_history=self.tx_history[egress])
             queue_key = (ingress, egress, decision["mc_class"])
             idle = (self.egress_free[egress] + IDLE_MARGIN <= sof
