@@ -6,6 +6,8 @@ from .switch import NEAR_REQUEST, Switch
 
 # Cycles a frame may still sit in the switch after its last byte arrived
 RESET_SLACK = 400
+# Cycles a queued copy may leave later than the model's schedule of its egress
+QUEUE_MARGIN = 2000
 
 
 class Expected:
@@ -100,6 +102,13 @@ class Expected:
         return any(sof <= release + 40 and end + RESET_SLACK >= start
                    for start, release in self.block_windows)
 
+    def queued_at_stop(self, copy):
+        """A copy that may still be queued when its egress or ingress stops is dropped. The
+        model's own schedule of the egress, with a margin, tells which are surely gone by then."""
+        return any(window_port in (copy.egress, copy.ingress) and copy.sof_cycle < start
+                   and getattr(copy, "model_end", 0) + QUEUE_MARGIN >= start
+                   for window_port, start, _ in self.port_windows)
+
     def near_port_reset(self, port, sof, end):
         return any(window_port == port and sof <= finish + self.restart_slack
                    and end + RESET_SLACK >= start
@@ -171,7 +180,8 @@ class Expected:
         ingress = record["port"]
         disturbed = self.near_block_reset(sof, eof) or self.near_port_reset(ingress, sof, eof)
         for copy in result["copies"]:
-            if disturbed or self.near_port_reset(copy.egress, sof, eof):
+            if (disturbed or self.near_port_reset(copy.egress, sof, eof)
+                    or self.queued_at_stop(copy)):
                 copy.must = False
                 copy.cut_ok = True
                 copy.fixed_cycle = None

@@ -425,6 +425,7 @@ class Switch:
             wire = 8 + sent + 4 + 12 + (16 if out.trailer else 0)
             duration = math.ceil(wire / tb.bytes_per_cycle(out.speed))
             self.egress_free[egress] = start + duration + (0 if fast else 16)
+            copy.model_end = start + duration
             last_departure = max(last_departure, start + duration)
             self.egress_last_request[egress] = sof
             result["copies"].append(copy)
