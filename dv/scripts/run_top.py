@@ -26,7 +26,8 @@ CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
           "cpu_limit_edge", "table_capacity",
           "egress_settings", "tx_commit_stored",
           "group_rewrite_inflight", "reset_first_access",
-          "overload_random", "head_wait_directed", "buffered_cut_prefill")
+          "overload_random", "head_wait_directed", "buffered_cut_prefill",
+          "reset_queued_copies")
 
 
 def source_digest(root, file_list):
