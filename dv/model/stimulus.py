@@ -27,6 +27,10 @@ class Stimulus:
     def set_speed(self, port, speed, rx_phase=0, tx_phase=0):
         self.pcs[port] = {"speed": speed, "rx_phase": rx_phase, "tx_phase": tx_phase}
 
+    def change_speed(self, port, speed, cycle):
+        """Both PCS models of a port change pattern at a cycle of the current epoch."""
+        self.commands.append(("speed", self.epoch, cycle, port, speed))
+
     # Register bus
     def write(self, address, data, cycle=0):
         self.commands.append(("wr", self.epoch, cycle, address, data))
@@ -154,6 +158,8 @@ class Stimulus:
                 lines.append(f"go {command[1]}")
             elif kind == "reset":
                 lines.append(f"reset {command[1]} {command[2]} {command[3]}")
+            elif kind == "speed":
+                lines.append("speed {} {} {} {}".format(*command[1:]))
             elif kind == "ready":
                 lines.append(f"ready {command[1]} {command[2]} {command[3]}")
         for frame in self.frames:

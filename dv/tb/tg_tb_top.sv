@@ -14,6 +14,13 @@ module tg_tb_top;
     longint unsigned length;
   } tg_reset_t;
 
+  typedef struct {
+    int epoch;
+    longint unsigned cycle;
+    int port;
+    int speed;
+  } tg_speed_change_t;
+
   // DUT connections
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -101,6 +108,7 @@ module tg_tb_top;
   tg_axis_sink axis_sink;
   tg_axil_master axil_master;
   tg_reset_t reset_queue[$];
+  tg_speed_change_t speed_queue[$];
   longint unsigned cycle;
   longint unsigned reset_end;
   longint unsigned max_cycles;
@@ -120,6 +128,7 @@ module tg_tb_top;
     tg_tb_frame frame;
     tg_axil_master::tg_cmd_t command;
     tg_reset_t reset_item;
+    tg_speed_change_t speed_item;
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open stimulus %s", path);
@@ -186,6 +195,14 @@ module tg_tb_top;
           reset_item.length = span;
           reset_queue.push_back(reset_item);
         end
+        "speed": begin
+          code = $fscanf(fd, "%d %d %d %d", epoch, at, port, speed);
+          speed_item.epoch = epoch;
+          speed_item.cycle = at;
+          speed_item.port = port;
+          speed_item.speed = speed;
+          speed_queue.push_back(speed_item);
+        end
         "ready": begin
           code = $fscanf(fd, "%d %d %d", epoch, at, percent);
           axis_sink.add(epoch, at, percent);
@@ -236,6 +253,7 @@ module tg_tb_top;
 
   function automatic bit stimulus_busy();
     if (axis_source.busy() || axil_master.busy() || reset_queue.size() != 0) return 1'b1;
+    if (speed_queue.size() != 0) return 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (rx_model[port].busy()) return 1'b1;
     end
@@ -254,6 +272,15 @@ module tg_tb_top;
       $fdisplay(log_fd, "reset %0d %0d", cycle, reset_end);
       void'(reset_queue.pop_front());
     end
+    // A port's models change pattern together; the stimulus keeps the port idle meanwhile
+    while (speed_queue.size() != 0 && epoch_due(
+        speed_queue[0].epoch, cycle, speed_queue[0].cycle
+    )) begin
+      rx_model[speed_queue[0].port].speed = speed_queue[0].speed;
+      tx_model[speed_queue[0].port].speed = speed_queue[0].speed;
+      void'(speed_queue.pop_front());
+    end
+
     in_reset = cycle < reset_end;
     rst_n <= !in_reset;
 
