@@ -27,7 +27,8 @@ CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
           "egress_settings", "tx_commit_stored",
           "group_rewrite_inflight", "reset_first_access",
           "overload_random", "head_wait_directed", "buffered_cut_prefill",
-          "reset_queued_copies", "speed_cut_modes")
+          "reset_queued_copies", "speed_cut_modes",
+          "vlan_settings")
 
 
 def source_digest(root, file_list):
