@@ -99,6 +99,7 @@ def check(tally, expected, log, matcher, scenario):
                     f"frame {copy.frame_id} {copy.ingress}->{copy.egress}, {length} bytes: "
                     f"left at {frame.cycle}, prefill words arrive at {arrival}, error "
                     f"{frame.error}")
-        print(f"  {copy.ingress}->{copy.egress} {length} bytes: /S/ out {frame.cycle - copy.sof_cycle}"
-              f" cycles after SOF, prefill arrives after {arrival - copy.sof_cycle}")
+        print(f"  {copy.ingress}->{copy.egress} {length} bytes: /S/ out "
+              f"{frame.cycle - copy.sof_cycle} cycles after SOF, prefill arrives after "
+              f"{arrival - copy.sof_cycle}")
     tally.check("prefill", buffered >= 12, f"only {buffered} copies cut through from the buffer")

@@ -1,4 +1,4 @@
-"""A multicast group rewritten, then deleted, while its frames arrive, cut through and wait in queues.
+"""A multicast group rewritten, then deleted, while its frames arrive and wait in queues.
 
 Frames keep the map they looked up, also copies that leave a busy port long after the change.
 Frame starts are kept clear of each table command, where the order is free.

@@ -1,4 +1,4 @@
-"""Both hash tables filled through the register bus, every entry looked up by a frame, then overfilled."""
+"""Both hash tables filled through the register bus, looked up by frames, then overfilled."""
 
 from common import configure, new_case, source
 from model import packets

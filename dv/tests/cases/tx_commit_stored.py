@@ -1,4 +1,4 @@
-"""A commit that lands after a stored copy has begun to leave the buffer but before its /S/ leaves."""
+"""A commit after a stored copy has begun to leave the buffer but before its /S/ leaves."""
 
 from common import SPEED_10G, configure, frame_cycles, new_case, source, station
 from model import packets
