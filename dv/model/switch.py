@@ -93,16 +93,21 @@ class Copy:
 
     def take_tx_settings(self, departure):
         """The egress takes a committed set when its next frame departs."""
-        later = [settings for cycle, settings in getattr(self, "tx_history", ())
-                 if cycle < departure]
-        if later:
-            settings = later[-1]
-            self.trailer = settings.trailer
-            self.ptp = settings.ptp
-            self.tx_comp = settings.tx_comp
+        if not hasattr(self, "tx_at_sof"):
+            self.tx_at_sof = (self.trailer, self.ptp, self.tx_comp)
+        self.trailer, self.ptp, self.tx_comp = self.tx_at_sof
+        for cycle, settings in getattr(self, "tx_history", ()):
+            if self.sof_cycle < cycle < departure:
+                self.trailer, self.ptp, self.tx_comp = (settings.trailer, settings.ptp,
+                                                        settings.tx_comp)
 
     def uses_time(self):
-        return bool(self.trailer) or (bool(self.ptp) and self.ptp_ok)
+        """True when any setting the copy may leave with needs the time of day."""
+        trailer, ptp, _ = getattr(self, "tx_at_sof", (self.trailer, self.ptp, 0))
+        later = [settings for cycle, settings in getattr(self, "tx_history", ())
+                 if cycle > self.sof_cycle]
+        return (bool(trailer) or (bool(ptp) and self.ptp_ok)
+                or any(settings.trailer or (settings.ptp and self.ptp_ok) for settings in later))
 
 
 class CpuCopy:
