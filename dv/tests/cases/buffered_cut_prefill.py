@@ -1,11 +1,4 @@
-"""Copies cut through from the buffer while the bypass serves the next frames of the same ingress.
-
-A long frame finds its egress busy for a moment, so its copy is read from the buffer while it
-still arrives, and a copy to a slower port is always read from the buffer. The short frames
-behind it on the same ingress take the bypass to an idle port. At MTU 1,518 and 9,216, from a
-25G and from a 10G ingress, no copy may underrun, and none may leave before the prefill words
-of the specification's prefill rule can have arrived.
-"""
+"""Copies cut through from the buffer while the bypass serves the next frames of the same ingress."""
 
 import math
 

@@ -1,7 +1,4 @@
-"""Trailer, PTP correction and both compensations stepped through their range, committed mid-frame.
-
-PTP event messages go to a 10G egress only; the 25G correction is the subject of ptp_timestamp.
-"""
+"""Trailer, PTP correction and both compensations stepped through their range, committed mid-frame."""
 
 from common import COUNTERS, SPEED_10G, configure, frame_cycles, new_case, source, station
 from model import packets
@@ -20,6 +17,7 @@ STEPS = (
 )
 # Ingress, egress: 25G cut-through, 10G cut-through with PTP, 10G into 25G (stored)
 PATHS = ((0, 1), (4, 5), (6, 2))
+# Event messages go to a 10G egress only; the 25G correction is ptp_timestamp's known issue
 PTP_PATH = (4, 5)
 PTP_GROUP = 0xE0000181
 BRIDGE = 4000

@@ -1,8 +1,4 @@
-"""A multicast group rewritten, then deleted, while its frames arrive and wait in queues.
-
-Frames keep the map they looked up, also copies that leave a busy port long after the change.
-Frame starts are kept clear of each table command, where the order is free.
-"""
+"""A multicast group rewritten, then deleted, while its frames arrive and wait in queues."""
 
 from common import COUNTERS, SPEED_10G, configure, frame_cycles, new_case, source, station
 from model import packets
@@ -16,6 +12,7 @@ GROUP_INGRESS = {0: 150, 4: 300}
 # Feeders keep ports 3 (25G) and 6 (10G) busy with jumbo frames
 FEEDERS = ((2, 3), (7, 6))
 CHANGES = (700, 1900)
+# Frame starts keep clear of each table command, where the order is free
 CLEAR = (40, 60)
 PHASE = 1200
 BRIDGE = 2000

@@ -1,11 +1,4 @@
-"""Waits of queue heads as seen at the pins, against the arbitration bound of the specification.
-
-A copy becomes a head when it may be sent (its launch cycle L after SOF, or its end when it is
-stored) and the copy before it in the same queue has left. It stops waiting when its /S/ leaves,
-so the wait measured here includes the egress FIFO prefill. Rounds of the ingress are internal
-to the arbiter and not visible at the pins, so we count the frames that other ingresses sent on
-the same egress while the head waited, and check the bound in cycles.
-"""
+"""Waits of queue heads as seen at the pins, against the arbitration bound of the specification."""
 
 from model import timebase as tb
 
@@ -26,7 +19,13 @@ def cycle_bound(num_ports, release):
 
 
 def waits(matcher):
-    """(wait in cycles, frames of other ingresses sent meanwhile, copy) of every copy sent."""
+    """(wait in cycles, frames of other ingresses sent meanwhile, copy) of every copy sent.
+
+    A copy becomes a head once it may be sent (L after SOF, or its end when stored) and the
+    copy before it in its queue has left, and it waits until its /S/ leaves, so the wait
+    includes the egress prefill. Rounds are internal to the arbiter, so we count the frames of
+    other ingresses on the same egress instead and check the bound in cycles.
+    """
     by_egress = {}
     for copy, frame in matcher.matched:
         by_egress.setdefault(frame.port, []).append((frame.cycle, copy))

@@ -1,9 +1,4 @@
-"""One queue head against a stream of fast-path and normal grants at its own ingress.
-
-Ingress 0 sends at line rate to two idle 25G ports (fast path), to two 10G ports that it
-overloads a little (normal grants that hold streams for long), and now and then to port 2,
-which three other ingresses keep busy. Every head to port 2 must be granted within the bound.
-"""
+"""One queue head against a stream of fast-path and normal grants at its own ingress."""
 
 from common import COUNTERS, SPEED_10G, configure, frame_cycles, new_case, source, station
 from model import packets

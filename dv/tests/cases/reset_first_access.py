@@ -1,11 +1,4 @@
-"""Every reset alone and in mid-traffic, then an access on each interface in the first cycle after.
-
-Port soft reset, port disable and a stop of the CPU port are released by a register write. The
-register bus, the port's receive side, its transmit side (a frame to it from an idle port) and for
-the CPU port the inject and receive streams are used in the first cycle after the write's response.
-After a block reset the register bus, a receive port and the inject stream are used in the first
-cycle out of the reset synchronizer.
-"""
+"""Every reset alone and in mid-traffic, then an access on each interface in the first cycle after."""
 
 from common import SPEED_10G, configure, frame_cycles, new_case, source, station, unicast_entries
 from model import packets

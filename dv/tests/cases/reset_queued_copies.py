@@ -1,10 +1,4 @@
-"""A short soft reset of a port while other ingresses hold queued copies for it.
-
-Three ingresses overload port 2, and port 2 itself overloads a 10G port, so copies wait for it
-and in its own buffer when it stops for a few cycles. No copy queued for it before the restart
-may leave it afterwards, frames sent to it after the restart leave normally, and busy reads 1
-from the stop until its last queued copy has been dropped, and 0 soon after.
-"""
+"""A short soft reset of a port while other ingresses hold queued copies for it."""
 
 from common import SPEED_10G, configure, frame_cycles, new_case, source, station
 from model import packets

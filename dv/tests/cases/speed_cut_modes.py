@@ -1,11 +1,4 @@
-"""Cut-through and store-and-forward per ingress, and both port speeds, changed mid-traffic.
-
-Ingresses 0 (25G) and 4 (10G) reach ports 1 and 5 at every speed pair, so the automatic
-store-and-forward towards a faster egress is used too. The cut-through bit of both ingresses is
-committed during one of their frames. Then ports 1 and 5 swap speeds while ports 2, 3, 6 and 7
-keep their traffic running: the two ports are idle while their models change pattern, and the
-new speed is committed in the same cycles.
-"""
+"""Cut-through and store-and-forward per ingress, and both port speeds, changed mid-traffic."""
 
 from common import (COUNTERS, SPEED_10G, SPEED_25G, configure, frame_cycles, new_case, source,
                     station)

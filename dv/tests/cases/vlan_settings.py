@@ -1,9 +1,4 @@
-"""VLAN membership, untagging and the port VID changed mid-traffic.
-
-Flooded and unicast frames of VLAN 10 run while its member and untag maps are rewritten, the
-ingress leaves and rejoins the VLAN, and the port VID of the ingress is committed mid-frame.
-Frame starts are kept clear of each table command, where the order is free.
-"""
+"""VLAN membership, untagging and the port VID changed mid-traffic."""
 
 from common import COUNTERS, SPEED_10G, configure, frame_cycles, new_case, source, station
 from model import packets
@@ -19,6 +14,7 @@ STEPS = (
     ((1 << 0) | (1 << 4) | (1 << 7), (1 << 4) | (1 << 7), 1),
     ((1 << 0) | (1 << 3) | (1 << 6), (1 << 3) | (1 << 6), VID),
 )
+# Frame starts keep clear of each table command, where the order is free
 CLEAR = (40, 60)
 BRIDGE = 1518
 
