@@ -1,4 +1,4 @@
-"""Copies cut through from the buffer while the bypass serves the next frames of the same ingress."""
+"""Copies cut through from the buffer beside bypass frames of the same ingress."""
 
 import math
 

@@ -1,4 +1,4 @@
-"""Trailer, PTP correction and both compensations stepped through their range, committed mid-frame."""
+"""Trailer, PTP correction and both compensations through their range, committed mid-frame."""
 
 from common import COUNTERS, SPEED_10G, configure, frame_cycles, new_case, source, station
 from model import packets

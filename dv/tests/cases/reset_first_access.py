@@ -1,4 +1,4 @@
-"""Every reset alone and in mid-traffic, then an access on each interface in the first cycle after."""
+"""Every reset alone and in traffic, then an access on each interface in the cycle after."""
 
 from common import SPEED_10G, configure, frame_cycles, new_case, source, station, unicast_entries
 from model import packets
