@@ -106,7 +106,9 @@ def build(seed):
 
     # Block reset in traffic
     stimulus.go()
-    tag = traffic(stimulus, rng, 20, RESET_TRAFFIC_END, tag)
+    # Ports 0 and 4 fall quiet before the reset, so their first frames after it start on time
+    quiet = [(port, BLOCK_RESET_AT - 450, BLOCK_RESET_AT + 60) for port in (0, 4)]
+    tag = traffic(stimulus, rng, 20, RESET_TRAFFIC_END, tag, holes=quiet)
     stimulus.block_reset(BLOCK_RESET_AT, length=10)
     tag = block_first_accesses(stimulus, BLOCK_RESET_AT + 10 + SYNC_CYCLES, tag)
     setup(stimulus)
