@@ -56,3 +56,16 @@ def build(seed):
     stimulus.read_counters(range(stimulus.num_ports), COUNTERS + ("drop_oversize",),
                            cycle=cycle + 3000)
     return stimulus
+
+
+def check(tally, expected, log, matcher, scenario):
+    """Every MTU commit must land while a long frame arrives on each ingress."""
+    commits = [done for _, done, address, data, _ in log.writes
+               if address == reg.COMMIT and data & 1][1:]
+    tally.check("commit-placement", len(commits) == len(STEPS) - 1, f"{len(commits)} commits")
+    for commit in commits:
+        for ingress, _ in PATHS:
+            arriving = [ident for ident, (port, sof, _) in log.rx.items()
+                        if port == ingress and sof < commit < log.rx_end.get(ident, 0)]
+            tally.check("commit-placement", bool(arriving),
+                        f"commit at {commit} found no frame arriving on port {ingress}")
