@@ -93,6 +93,8 @@ class Copy:
 
     def take_tx_settings(self, departure):
         """The egress takes a committed set when its next frame departs."""
+        if not getattr(self, "tx_history", None):
+            return
         if not hasattr(self, "tx_at_sof"):
             self.tx_at_sof = (self.trailer, self.ptp, self.tx_comp)
         self.trailer, self.ptp, self.tx_comp = self.tx_at_sof

@@ -233,6 +233,28 @@ def check_gap_rule(tally):
     tally.check("gap", failures([100000, 4])[1] == 1, "gap of 4 bytes")
 
 
+def check_head_wait(tally):
+    """The head wait check passes a copy within the bound and fails one past it."""
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests",
+                                    "cases"))
+    import head_wait
+
+    scenario = {"num_ports": 4, "pcs": {str(port): {"speed": 1} for port in range(4)}}
+    bound = head_wait.cycle_bound(4, head_wait.grant_release(64, {0: 1}))
+
+    class Matcher:
+        def __init__(self, wait):
+            copy = Copy(frame_id=0, ingress=0, egress=1, mc_class=False, sof_cycle=100,
+                        ingress_speed=tb.SPEED_25G)
+            self.matched = [(copy, TxFrame(1, 100 + tb.L_LAUNCH[1] + wait, 0, 12, 0, 1, b""))]
+
+    for wait, failures in ((bound, 0), (bound + 1, 1)):
+        inner = Tally()
+        with contextlib.redirect_stdout(io.StringIO()):
+            head_wait.check_bound(inner, Matcher(wait), scenario, 64)
+        tally.check("head-wait", inner.failed == failures, f"wait {wait} against bound {bound}")
+
+
 def main():
     tally = Tally()
     check_fcs(tally)
@@ -245,6 +267,7 @@ def main():
     check_early(tally)
     check_tshark(tally)
     check_gap_rule(tally)
+    check_head_wait(tally)
     print(f"model-selftest: {tally.passed} passed, {tally.failed} failed")
     return 0 if tally.failed == 0 else 1
 
