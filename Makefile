@@ -99,10 +99,25 @@ top-cases: | test-clean
 	  done; \
 	fi
 
+# Self-test of the reference model and the checker, without the design
+
+SELFTEST_RESULT := $(RESULTS)/model-selftest.result
+
+$(SELFTEST_RESULT): | test-clean
+	@mkdir -p $(BUILD)/selftest $(RESULTS)
+	@log=$(BUILD)/selftest/test.log; status=fail; \
+	if $(PYTHON) -B dv/scripts/selftest_model.py > $$log 2>&1 \
+	   && grep -Eq '^model-selftest: [1-9][0-9]* passed, 0 failed$$' $$log; then \
+	  status=pass; \
+	fi; \
+	echo "selftest/model $$status" > $@; \
+	echo "selftest/model: $$status (log $$log)"; \
+	if [ $$status = fail ]; then tail -n 20 $$log; fi
+
 test-clean:
 	@rm -rf $(RESULTS)
 
-test: $(UNIT_RESULTS) top-cases
+test: $(UNIT_RESULTS) $(SELFTEST_RESULT) top-cases
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) test-summary
 
 # Known issues name top-level cases only, the first word of a line; a unit
