@@ -103,6 +103,7 @@ top-cases: | test-clean
 
 SELFTEST_RESULT := $(RESULTS)/model-selftest.result
 
+.PHONY: $(SELFTEST_RESULT)
 $(SELFTEST_RESULT): | test-clean
 	@mkdir -p $(BUILD)/selftest $(RESULTS)
 	@log=$(BUILD)/selftest/test.log; status=fail; \
