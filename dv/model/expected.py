@@ -1,5 +1,7 @@
 """Replays a run's stimulus through the switch model in cycle order."""
 
+import copy as copying
+
 from . import registers as reg
 from . import timebase as tb
 from .switch import NEAR_REQUEST, Switch
@@ -8,6 +10,8 @@ from .switch import NEAR_REQUEST, Switch
 RESET_SLACK = 400
 # Cycles a queued copy may leave later than the model's schedule of its egress
 QUEUE_MARGIN = 2000
+# Cycles from a frame's SOF to its lookup, at most
+LOOKUP_LEAD = 40
 
 
 class Expected:
@@ -29,6 +33,12 @@ class Expected:
         self.init_windows = self.before_init(log)
         # A case may hold frames that start right after a port restarts to the normal rules
         self.restart_slack = 0 if scenario.get("notes", {}).get("strict_restart") else 40
+        # A case may send frames whose lookup meets a table command, where the order is free
+        self.table_windows = []
+        if scenario.get("notes", {}).get("table_either"):
+            self.table_windows = self.command_windows(log)
+        self.either = {}
+        self.pending = []
         self.replay(scenario, log)
 
     def stopped_windows(self, log):
@@ -67,6 +77,39 @@ class Expected:
             if len(reads) >= 2:
                 windows.append((release, reads[-2]))
         return windows
+
+    @staticmethod
+    def command_windows(log):
+        """(done, first, last) of each table command: a frame starting from first to last may
+        look its entry up before or after the command's write."""
+        windows = []
+        for issue, done, address, *_ in log.writes:
+            if address != reg.TBL_CMD:
+                continue
+            finish = min((end for _, end, polled, *_ in log.polls
+                          if polled == reg.TBL_STATUS and end > done), default=done)
+            windows.append((done, issue - LOOKUP_LEAD, finish + 5))
+        return windows
+
+    def tables(self):
+        return (dict(self.switch.unicast), dict(self.switch.multicast), dict(self.switch.vlans))
+
+    def alternative(self, model, tables, record, sof, lane8, eof):
+        """Copies of a frame that looks up the other side of a table command."""
+        model.unicast, model.multicast, model.vlans = (dict(table) for table in tables)
+        result = model.receive(record, sof, lane8, eof)
+        for copy in result["copies"]:
+            copy.tx_history = self.switch.tx_history[copy.egress]
+        return result
+
+    def merge(self, ident, result, other):
+        """Either result may leave, whole: every copy of both becomes optional."""
+        ports = {copy.egress for copy in result["copies"]}
+        self.either[ident] = (ports, {copy.egress for copy in other["copies"]})
+        for copy in result["copies"] + other["copies"]:
+            copy.must = False
+            copy.fixed_cycle = None
+        self.copies += [copy for copy in other["copies"] if copy.egress not in ports]
 
     def ignored(self, port, sof):
         """A frame that starts while its port is stopped or before init is not even counted."""
@@ -142,7 +185,10 @@ class Expected:
             if kind == "reset":
                 self.switch.reset()
             elif kind == "write":
+                before = self.tables() if payload[0] == reg.TBL_CMD else None
                 self.switch.write(*payload)
+                if before is not None:
+                    self.command_done(cycle, before)
             elif kind == "read":
                 address, data, response, check, issue = payload
                 if check:
@@ -153,7 +199,17 @@ class Expected:
                 self.frame(log, *payload)
             elif kind == "inject":
                 self.inject(log, *payload)
+        self.copies.sort(key=lambda copy: copy.sof_cycle)
         self.unfix_contended()
+
+    def command_done(self, cycle, before):
+        """Frames that looked up before a command may have seen it: finish their other side."""
+        self.command_before = getattr(self, "command_before", {})
+        self.command_before[cycle] = before
+        waiting = [item for item in self.pending if item[0] == cycle]
+        self.pending = [item for item in self.pending if item[0] != cycle]
+        for _, ident, model, arguments, result in waiting:
+            self.merge(ident, result, self.alternative(model, self.tables(), *arguments))
 
     def unfix_contended(self):
         """Two frames that ask for one egress in nearly the same cycle may go either way."""
@@ -175,8 +231,16 @@ class Expected:
             self.results[ident] = {"ignored": True, "error": None, "copies": [], "cpu": None,
                                    "decision_stomps": 0}
             return
+        window = [done for done, first, last in self.table_windows if first <= sof <= last]
+        model = copying.deepcopy(self.switch) if window else None
         result = self.switch.receive(record, sof, lane == 8, eof)
         self.results[ident] = result
+        arguments = (record, sof, lane == 8, eof)
+        if window and window[0] <= sof:
+            before = self.command_before[window[0]]
+            self.merge(ident, result, self.alternative(model, before, *arguments))
+        elif window:
+            self.pending.append((window[0], ident, model, arguments, result))
         ingress = record["port"]
         disturbed = self.near_block_reset(sof, eof) or self.near_port_reset(ingress, sof, eof)
         for copy in result["copies"]:
