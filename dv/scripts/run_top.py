@@ -28,7 +28,7 @@ CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
           "group_rewrite_inflight", "reset_first_access",
           "overload_random", "head_wait_directed", "buffered_cut_prefill",
           "reset_queued_copies", "speed_cut_modes",
-          "vlan_settings")
+          "vlan_settings", "group_rewrite_collide")
 
 
 def source_digest(root, file_list):
