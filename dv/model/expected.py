@@ -1,11 +1,17 @@
 """Replays a run's stimulus through the switch model in cycle order."""
 
+import copy as copying
+
 from . import registers as reg
 from . import timebase as tb
 from .switch import NEAR_REQUEST, Switch
 
 # Cycles a frame may still sit in the switch after its last byte arrived
 RESET_SLACK = 400
+# Cycles a queued copy may leave later than the model's schedule of its egress
+QUEUE_MARGIN = 2000
+# Cycles from a frame's SOF to its lookup, at most
+LOOKUP_LEAD = 40
 
 
 class Expected:
@@ -23,7 +29,94 @@ class Expected:
         self.releases = [release for _, release in log.resets]
         self.block_windows = [(start, release) for start, release in log.resets[1:]]
         self.port_windows = self.soft_reset_windows(log)
+        self.stopped = self.stopped_windows(log)
+        self.init_windows = self.before_init(log)
+        # A case may hold frames that start right after a port restarts to the normal rules
+        self.restart_slack = 0 if scenario.get("notes", {}).get("strict_restart") else 40
+        # A case may send frames whose lookup meets a table command, where the order is free
+        self.table_windows = []
+        if scenario.get("notes", {}).get("table_either"):
+            self.table_windows = self.command_windows(log)
+        self.either = {}
+        self.pending = []
         self.replay(scenario, log)
+
+    def stopped_windows(self, log):
+        """(port, start, end) in which a port is surely stopped: from the response of the
+        write that stops it to the issue of the write that restarts it."""
+        windows = []
+        open_since = {}
+        for issue, done, address, data, _ in log.writes:
+            if not reg.PORT_BASE <= address < reg.CNT_BASE:
+                continue
+            port, offset = divmod(address - reg.PORT_BASE, reg.PORT_STRIDE)
+            if offset != reg.PORT_CTRL:
+                continue
+            quiet = (data & 2) or not (data & 1)
+            if quiet and port not in open_since:
+                open_since[port] = done
+            elif not quiet and port in open_since:
+                windows.append((port, open_since.pop(port), issue))
+        windows += [(port, start, 10**12) for port, start in open_since.items()]
+        return windows
+
+    @staticmethod
+    def before_init(log):
+        """(release, cycle) for every block reset, where init_done was still clear up to the
+        cycle: the next to last read of the first poll of STATUS after the release."""
+        windows = []
+        for _, release in log.resets:
+            polls = [(issue, done) for issue, done, address, *_ in log.polls
+                     if address == reg.STATUS and issue >= release]
+            if not polls:
+                continue
+            issue, done = min(polls)
+            reads = [cycle for cycle, address in log.taken
+                     if address == reg.STATUS and issue <= cycle <= done]
+            # A poll that took one read says nothing about the cycles before it
+            if len(reads) >= 2:
+                windows.append((release, reads[-2]))
+        return windows
+
+    @staticmethod
+    def command_windows(log):
+        """(done, first, last) of each table command: a frame starting from first to last may
+        look its entry up before or after the command's write."""
+        windows = []
+        for issue, done, address, *_ in log.writes:
+            if address != reg.TBL_CMD:
+                continue
+            finish = min((end for _, end, polled, *_ in log.polls
+                          if polled == reg.TBL_STATUS and end > done), default=done)
+            windows.append((done, issue - LOOKUP_LEAD, finish + 5))
+        return windows
+
+    def tables(self):
+        return (dict(self.switch.unicast), dict(self.switch.multicast), dict(self.switch.vlans))
+
+    def alternative(self, model, tables, record, sof, lane8, eof):
+        """Copies of a frame that looks up the other side of a table command."""
+        model.unicast, model.multicast, model.vlans = (dict(table) for table in tables)
+        result = model.receive(record, sof, lane8, eof)
+        for copy in result["copies"]:
+            copy.tx_history = self.switch.tx_history[copy.egress]
+        return result
+
+    def merge(self, ident, result, other):
+        """Either result may leave, whole: every copy of both becomes optional."""
+        ports = {copy.egress for copy in result["copies"]}
+        self.either[ident] = (ports, {copy.egress for copy in other["copies"]})
+        for copy in result["copies"] + other["copies"]:
+            copy.must = False
+            copy.fixed_cycle = None
+        self.copies += [copy for copy in other["copies"] if copy.egress not in ports]
+
+    def ignored(self, port, sof):
+        """A frame that starts while its port is stopped or before init is not even counted."""
+        if any(window_port == port and start < sof < end for window_port, start, end in
+               self.stopped):
+            return True
+        return any(release <= sof < first_poll for release, first_poll in self.init_windows)
 
     def soft_reset_windows(self, log):
         """(port, start, end) where a port was disabled or in soft reset."""
@@ -52,8 +145,16 @@ class Expected:
         return any(sof <= release + 40 and end + RESET_SLACK >= start
                    for start, release in self.block_windows)
 
+    def queued_at_stop(self, copy):
+        """A copy that may still be queued when its egress or ingress stops is dropped. The
+        model's own schedule of the egress, with a margin, tells which are surely gone by then."""
+        return any(window_port in (copy.egress, copy.ingress) and copy.sof_cycle < start
+                   and getattr(copy, "model_end", 0) + QUEUE_MARGIN >= start
+                   for window_port, start, _ in self.port_windows)
+
     def near_port_reset(self, port, sof, end):
-        return any(window_port == port and sof <= finish + 40 and end + RESET_SLACK >= start
+        return any(window_port == port and sof <= finish + self.restart_slack
+                   and end + RESET_SLACK >= start
                    for window_port, start, finish in self.port_windows)
 
     def replay(self, scenario, log):
@@ -80,10 +181,14 @@ class Expected:
         self.events = events
 
         for cycle, _, kind, payload in events:
+            self.switch.now = cycle
             if kind == "reset":
                 self.switch.reset()
             elif kind == "write":
+                before = self.tables() if payload[0] == reg.TBL_CMD else None
                 self.switch.write(*payload)
+                if before is not None:
+                    self.command_done(cycle, before)
             elif kind == "read":
                 address, data, response, check, issue = payload
                 if check:
@@ -94,7 +199,17 @@ class Expected:
                 self.frame(log, *payload)
             elif kind == "inject":
                 self.inject(log, *payload)
+        self.copies.sort(key=lambda copy: copy.sof_cycle)
         self.unfix_contended()
+
+    def command_done(self, cycle, before):
+        """Frames that looked up before a command may have seen it: finish their other side."""
+        self.command_before = getattr(self, "command_before", {})
+        self.command_before[cycle] = before
+        waiting = [item for item in self.pending if item[0] == cycle]
+        self.pending = [item for item in self.pending if item[0] != cycle]
+        for _, ident, model, arguments, result in waiting:
+            self.merge(ident, result, self.alternative(model, self.tables(), *arguments))
 
     def unfix_contended(self):
         """Two frames that ask for one egress in nearly the same cycle may go either way."""
@@ -112,18 +227,31 @@ class Expected:
     def frame(self, log, ident, sof, lane):
         record = self.frames[ident]
         eof = log.rx_end.get(ident, sof)
+        if self.ignored(record["port"], sof):
+            self.results[ident] = {"ignored": True, "error": None, "copies": [], "cpu": None,
+                                   "decision_stomps": 0}
+            return
+        window = [done for done, first, last in self.table_windows if first <= sof <= last]
+        model = copying.deepcopy(self.switch) if window else None
         result = self.switch.receive(record, sof, lane == 8, eof)
         self.results[ident] = result
+        arguments = (record, sof, lane == 8, eof)
+        if window and window[0] <= sof:
+            before = self.command_before[window[0]]
+            self.merge(ident, result, self.alternative(model, before, *arguments))
+        elif window:
+            self.pending.append((window[0], ident, model, arguments, result))
         ingress = record["port"]
         disturbed = self.near_block_reset(sof, eof) or self.near_port_reset(ingress, sof, eof)
         for copy in result["copies"]:
-            if disturbed or self.near_port_reset(copy.egress, sof, eof):
+            if (disturbed or self.near_port_reset(copy.egress, sof, eof)
+                    or self.queued_at_stop(copy)):
                 copy.must = False
                 copy.cut_ok = True
                 copy.fixed_cycle = None
             self.copies.append(copy)
         if result["cpu"] is not None:
-            if disturbed:
+            if disturbed or self.near_port_reset(self.num_ports, sof, eof):
                 result["cpu"].must = False
             self.cpu_copies.append(result["cpu"])
 

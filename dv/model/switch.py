@@ -69,6 +69,7 @@ class Copy:
         self.__dict__.update(fields)
 
     def render(self, timebase, departure, lane8):
+        self.take_tx_settings(departure)
         body = self.body
         if self.ptp and self.ptp_ok:
             _, departure_fr = tb.port_stamp(timebase, departure, lane8, self.egress_speed,
@@ -90,8 +91,25 @@ class Copy:
             body = eth.pad(body)
         return eth.stomp(body) if self.stomp else eth.with_fcs(body)
 
+    def take_tx_settings(self, departure):
+        """The egress takes a committed set when its next frame departs."""
+        if not getattr(self, "tx_history", None):
+            return
+        if not hasattr(self, "tx_at_sof"):
+            self.tx_at_sof = (self.trailer, self.ptp, self.tx_comp)
+        self.trailer, self.ptp, self.tx_comp = self.tx_at_sof
+        for cycle, settings in getattr(self, "tx_history", ()):
+            if self.sof_cycle < cycle < departure:
+                self.trailer, self.ptp, self.tx_comp = (settings.trailer, settings.ptp,
+                                                        settings.tx_comp)
+
     def uses_time(self):
-        return bool(self.trailer) or (bool(self.ptp) and self.ptp_ok)
+        """True when any setting the copy may leave with needs the time of day."""
+        trailer, ptp, _ = getattr(self, "tx_at_sof", (self.trailer, self.ptp, 0))
+        later = [settings for cycle, settings in getattr(self, "tx_history", ())
+                 if cycle > self.sof_cycle]
+        return (bool(trailer) or (bool(ptp) and self.ptp_ok)
+                or any(settings.trailer or (settings.ptp and self.ptp_ok) for settings in later))
 
 
 class CpuCopy:
@@ -133,6 +151,8 @@ class Switch:
         self.held = {port: [] for port in ports}
         self.multicast_head = {port: -10**9 for port in ports}
         self.table_status = []
+        self.now = 0
+        self.tx_history = {port: [] for port in ports}
 
     @property
     def device_id(self):
@@ -154,6 +174,7 @@ class Switch:
         elif address == reg.COMMIT and data & 1:
             for port, values in self.shadow.items():
                 self.active[port] = PortSettings(values)
+                self.tx_history[port].append((self.now, self.active[port]))
         elif address == reg.TBL_CMD:
             self.table_command(data & 0xF, (data >> 4) & 3)
         elif reg.PORT_BASE <= address < reg.PORT_BASE + (self.num_ports + 1) * reg.PORT_STRIDE:
@@ -367,8 +388,8 @@ class Switch:
                         trailer=out.trailer, ptp=out.ptp, tx_comp=out.tx_comp,
                         egress_speed=out.speed, ingress_speed=in_speed, rx_comp=settings.rx_comp,
                         sof_cycle=sof, sof_lane8=lane8, device_id=self.device_id,
-                        must=record.get("must", True), ptp_ok=ptp_ok,
-                        untagged=len(edited) < len(body))
+                        must=record.get("must", True), ptp_ok=ptp_ok, ingress_mtu=settings.mtu,
+                        untagged=len(edited) < len(body), tx_history=self.tx_history[egress])
             queue_key = (ingress, egress, decision["mc_class"])
             idle = (self.egress_free[egress] + IDLE_MARGIN <= sof
                     and self.egress_last_request[egress] + NEAR_REQUEST <= sof
@@ -411,6 +432,7 @@ class Switch:
             wire = 8 + sent + 4 + 12 + (16 if out.trailer else 0)
             duration = math.ceil(wire / tb.bytes_per_cycle(out.speed))
             self.egress_free[egress] = start + duration + (0 if fast else 16)
+            copy.model_end = start + duration
             last_departure = max(last_departure, start + duration)
             self.egress_last_request[egress] = sof
             result["copies"].append(copy)

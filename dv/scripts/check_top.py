@@ -3,6 +3,7 @@
 
 import argparse
 import contextlib
+import importlib
 import io
 import json
 import os
@@ -97,7 +98,10 @@ class FrameMatcher:
     def run(self):
         for frame in self.log.tx:
             if frame.broken:
-                if self.expected.in_reset_window(frame.port, frame.cycle):
+                # A reset may cut a frame anywhere along its length
+                end = frame.cycle + len(frame.data) // 4 + 8
+                if (self.expected.in_reset_window(frame.port, frame.cycle)
+                        or self.expected.touches_reset({frame.port}, frame.cycle, end)):
                     self.casualties.append(frame)
                 else:
                     self.broken.append(frame)
@@ -220,8 +224,17 @@ def check_frames(tally, expected, log, delta):
     return matcher, latencies
 
 
+def reset_between(expected, port, first, last):
+    """True when the port was stopped or the block reset between two of its frames."""
+    starts = [start for window_port, start, _ in expected.port_windows if window_port == port]
+    starts += [start for start, _ in expected.block_windows]
+    return any(first < start <= last for start in starts)
+
+
 def check_wire(tally, expected, log):
     deficits = {}
+    last_start = {}
+    short_gaps = []
     for frame in log.tx:
         if frame.broken:
             continue
@@ -234,12 +247,23 @@ def check_wire(tally, expected, log):
         wanted = bytes(b ^ 0xFF for b in crc) if frame.error else crc
         tally.check("zlib-fcs", tail == wanted, f"port {frame.port} cycle {frame.cycle} FCS "
                     f"{tail.hex()} error {frame.error}")
-        # A long idle clears the deficit; the first frame of a port has no gap to check
-        deficit = max(0, deficits.get(frame.port, 0) + 12 - frame.gap)
+        # Every gap is at least d + 5, with d the deficit before it. The deficit starts at 0
+        # after a stop or reset of the port; the first frame of a port has no gap to check.
+        if reset_between(expected, frame.port, last_start.get(frame.port, -1), frame.cycle):
+            deficits[frame.port] = 0
+        before = deficits.get(frame.port, 0)
+        deficit = max(0, before + 12 - frame.gap)
         deficits[frame.port] = deficit
+        last_start[frame.port] = frame.cycle
         if frame.gap < 10**4:
-            tally.check("gap", deficit <= DEFICIT_MAX, f"port {frame.port} cycle {frame.cycle} "
-                        f"gap {frame.gap} bytes, idle deficit {deficit}")
+            tally.check("gap", frame.gap >= before + 12 - DEFICIT_MAX and deficit <= DEFICIT_MAX,
+                        f"port {frame.port} cycle {frame.cycle} gap {frame.gap} bytes, idle "
+                        f"deficit {before} before it")
+            if frame.gap <= 12 + DEFICIT_MAX:
+                short_gaps.append(frame.gap)
+    if short_gaps:
+        print(f"gaps of 19 bytes or less: {len(short_gaps)}, {min(short_gaps)} to "
+              f"{max(short_gaps)} bytes, mean {sum(short_gaps) / len(short_gaps):.2f}")
     for kind, values in log.violations:
         tally.check("protocol", False, f"{kind} violation {' '.join(values)}")
 
@@ -296,10 +320,15 @@ def check_bus(tally, expected, log, scenario):
         wanted = reg.RESP_OKAY if reg.mapped(address, expected.num_ports) else reg.RESP_SLVERR
         tally.check("register", response == wanted, f"write {address:04x} at {issue} resp "
                     f"{response}")
+    # A case may judge the status of some table commands itself (an insert that may not fit)
+    own_status = set(scenario.get("notes", {}).get("table_status_own", ()))
+    table_polls = 0
     for issue, done, address, data, response, matched in log.polls:
         tally.check("poll", matched == 1, f"poll of {address:04x} from {issue} gave up, last "
                     f"{data:08x}")
-        if address == reg.TBL_STATUS and matched:
+        if address == reg.TBL_STATUS:
+            table_polls += 1
+        if address == reg.TBL_STATUS and matched and table_polls - 1 not in own_status:
             tally.check("table", (data >> 2) & 7 == 0, f"table command status {(data >> 2) & 7}")
     for ident in list(expected.frames) + list(expected.injects):
         tally.check("stimulus", ident in log.rx or ident in log.injects,
@@ -326,6 +355,8 @@ def check_counters(tally, expected, log):
             wanted = 0
             for ident, (rx_port, sof, _) in log.rx.items():
                 if rx_port != port or log.rx_end.get(ident, issue) >= issue:
+                    continue
+                if expected.results.get(ident, {}).get("ignored"):
                     continue
                 error = expected.results.get(ident, {}).get("error")
                 if name == "rx_frames" or COUNTED_ERRORS.get(error) == name:
@@ -411,6 +442,16 @@ def check_udp(tally, matcher):
                     f"computed {computed:04x}")
 
 
+def case_checks(name):
+    """Extra checks that a case module defines as check(tally, expected, log, matcher, scenario)."""
+    cases = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+    if not os.path.exists(os.path.join(cases, name + ".py")):
+        return None
+    if cases not in sys.path:
+        sys.path.insert(0, cases)
+    return getattr(importlib.import_module(name), "check", None)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -442,6 +483,9 @@ def main():
     check_tshark(tally, matcher, args.folder)
     cpu_delivered = check_cpu(tally, expected, log, delta)
     check_counters(tally, expected, log)
+    extra = case_checks(scenario["name"])
+    if extra is not None:
+        extra(tally, expected, log, matcher, scenario)
 
     limits = scenario.get("notes", {})
     musts = sum(1 for copy in expected.copies if copy.must)

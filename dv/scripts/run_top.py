@@ -22,6 +22,15 @@ CASES = ("unicast_e2e", "bad_fcs_stomp", "untag_pad", "multicast_split", "speed_
          "aliased_groups_10g", "two_slow_egresses",
          "multicast_10g_25g", "cut_25g_to_10g_and_admission")
 
+# Settings across their range, corner cases, tables to capacity and resets
+CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
+          "cpu_limit_edge", "table_capacity",
+          "egress_settings", "tx_commit_stored",
+          "group_rewrite_inflight", "reset_first_access",
+          "overload_random", "head_wait_directed", "buffered_cut_prefill",
+          "reset_queued_copies", "speed_cut_modes",
+          "vlan_settings", "group_rewrite_collide")
+
 
 def source_digest(root, file_list):
     """Digest of every testbench and RTL source, so a stale build is never reused."""
@@ -148,7 +157,7 @@ def main():
 
     plusargs = [f"+stimulus={os.path.join(folder, 'stimulus.txt')}",
                 f"+log={os.path.join(folder, 'tb_log.txt')}", f"+seed={args.seed}",
-                f"+max_cycles={args.max_cycles}"]
+                f"+max_cycles={max(args.max_cycles, stimulus.notes.get('max_cycles', 0))}"]
     if args.four_state:
         # The four-state simulator's command line comes from the tool settings
         template = os.environ.get("TG_FOUR_STATE_SIM")
