@@ -34,6 +34,14 @@ class RunLog:
         self.writes = []
         self.reads = []
         self.polls = []
+        # Cycle of the later address or data handshake of each write, read and poll above
+        self.write_taken = []
+        self.read_taken = []
+        self.poll_taken = []
+        self.pending_write = None
+        self.pending_read = None
+        self.pps_in = []
+        self.pps_out = []
         self.aborts = []
         self.resets = []
         self.epochs = {0: None}
@@ -72,17 +80,33 @@ class RunLog:
             issue, done = int(values[0]), int(values[1])
             self.writes.append((issue, done, int(values[2], 16), int(values[3], 16),
                                 int(values[4])))
+            self.write_taken.append(self.pending_write)
+            self.pending_write = None
         elif kind == "rd":
             issue, done = int(values[0]), int(values[1])
             self.reads.append((issue, done, int(values[2], 16), int(values[3], 16), int(values[4])))
+            self.read_taken.append(self.pending_read)
+            self.pending_read = None
         elif kind == "poll":
             issue, done = int(values[0]), int(values[1])
             self.polls.append((issue, done, int(values[2], 16), int(values[3], 16), int(values[4]),
                                int(values[5])))
+            self.poll_taken.append(self.pending_read)
+            self.pending_read = None
+        elif kind == "wa":
+            self.pending_write = int(values[0])
+        elif kind == "ra":
+            self.pending_read = int(values[0])
+        elif kind == "ppsin":
+            self.pps_in.append((int(values[0]), int(values[1])))
+        elif kind == "ppsout" and values[1] in ("0", "1"):
+            self.pps_out.append((int(values[0]), int(values[1])))
         elif kind == "bustimeout":
             self.violations.append(("bus timeout", values))
+            self.pending_write = self.pending_read = None
         elif kind == "abort":
             self.aborts.append((int(values[0]), int(values[1], 16)))
+            self.pending_write = self.pending_read = None
         elif kind == "reset":
             self.resets.append((int(values[0]), int(values[1])))
         elif kind == "go":

@@ -78,7 +78,11 @@ class tg_axil_master;
       BUS_WRITE: begin
         if (awvalid && awready) awvalid = 1'b0;
         if (wvalid && wready) wvalid = 1'b0;
-        if (!awvalid && !wvalid) state = BUS_WRITE_RESPONSE;
+        if (!awvalid && !wvalid) begin
+          // The later of the two handshakes fixes when a time-base write acts
+          $fdisplay(log_fd, "wa %0d %04x", cycle, head.address);
+          state = BUS_WRITE_RESPONSE;
+        end
       end
       BUS_WRITE_RESPONSE: begin
         if (bvalid && bready) begin
@@ -91,6 +95,7 @@ class tg_axil_master;
       end
       BUS_READ: begin
         if (arvalid && arready) begin
+          $fdisplay(log_fd, "ra %0d %04x", cycle, head.address);
           arvalid = 1'b0;
           state   = BUS_READ_RESPONSE;
         end

@@ -14,6 +14,12 @@ module tg_tb_top;
     longint unsigned length;
   } tg_reset_t;
 
+  typedef struct {
+    int epoch;
+    longint unsigned cycle;
+    bit level;
+  } tg_pps_step_t;
+
   // DUT connections
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -101,6 +107,9 @@ module tg_tb_top;
   tg_axis_sink axis_sink;
   tg_axil_master axil_master;
   tg_reset_t reset_queue[$];
+  tg_pps_step_t pps_queue[$];
+  bit pps_in_level;
+  logic pps_out_seen;
   longint unsigned cycle;
   longint unsigned reset_end;
   longint unsigned max_cycles;
@@ -120,6 +129,8 @@ module tg_tb_top;
     tg_tb_frame frame;
     tg_axil_master::tg_cmd_t command;
     tg_reset_t reset_item;
+    tg_pps_step_t pps_item;
+    int level;
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open stimulus %s", path);
@@ -186,6 +197,13 @@ module tg_tb_top;
           reset_item.length = span;
           reset_queue.push_back(reset_item);
         end
+        "pps": begin
+          code = $fscanf(fd, "%d %d %d", epoch, at, level);
+          pps_item.epoch = epoch;
+          pps_item.cycle = at;
+          pps_item.level = level != 0;
+          pps_queue.push_back(pps_item);
+        end
         "ready": begin
           code = $fscanf(fd, "%d %d %d", epoch, at, percent);
           axis_sink.add(epoch, at, percent);
@@ -232,10 +250,13 @@ module tg_tb_top;
     reset_end = FIRST_RESET_CYCLES;
     last_activity = 0;
     stimulus_done = 1'b0;
+    pps_in_level = 1'b0;
+    pps_out_seen = 1'b0;
   end
 
   function automatic bit stimulus_busy();
     if (axis_source.busy() || axil_master.busy() || reset_queue.size() != 0) return 1'b1;
+    if (pps_queue.size() != 0) return 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (rx_model[port].busy()) return 1'b1;
     end
@@ -282,7 +303,17 @@ module tg_tb_top;
     tb_dut_araddr <= axil_master.address;
     tb_dut_arvalid <= axil_master.arvalid;
     tb_dut_rready <= axil_master.rready;
-    tb_dut_pps <= 1'b0;
+
+    // 1PPS input level, logged in each cycle it changes
+    while (pps_queue.size() != 0 && epoch_due(
+        pps_queue[0].epoch, cycle, pps_queue[0].cycle
+    )) begin
+      if (pps_queue[0].level != pps_in_level)
+        $fdisplay(log_fd, "ppsin %0d %0d", cycle, pps_queue[0].level);
+      pps_in_level = pps_queue[0].level;
+      void'(pps_queue.pop_front());
+    end
+    tb_dut_pps <= pps_in_level;
   endfunction
 
   always @(posedge clk) begin
@@ -303,6 +334,10 @@ module tg_tb_top;
       if (in_reset) tx_model[port].abort(cycle);
       else if (tb_dut_tx_strobe[port])
         tx_model[port].take(cycle, dut_tb_tx_data[port], dut_tb_tx_ctrl[port]);
+    end
+    if (dut_tb_pps !== pps_out_seen) begin
+      $fdisplay(log_fd, "ppsout %0d %0b", cycle, dut_tb_pps);
+      pps_out_seen = dut_tb_pps;
     end
     axis_sink.sample(cycle, dut_tb_m_tvalid, dut_tb_m_tdata, dut_tb_m_tkeep, dut_tb_m_tlast);
     axis_source.sample(cycle, dut_tb_s_tready);
