@@ -1,8 +1,8 @@
 """Replays a run's stimulus through the switch model in cycle order."""
 
 from . import registers as reg
-from . import timebase as tb
 from .switch import NEAR_REQUEST, Switch
+from .timekeeping import TimeKeeping
 
 # Cycles a frame may still sit in the switch after its last byte arrived
 RESET_SLACK = 400
@@ -23,6 +23,7 @@ class Expected:
         self.releases = [release for _, release in log.resets]
         self.block_windows = [(start, release) for start, release in log.resets[1:]]
         self.port_windows = self.soft_reset_windows(log)
+        self.time = TimeKeeping(log)
         self.replay(scenario, log)
 
     def soft_reset_windows(self, log):
@@ -44,10 +45,6 @@ class Expected:
             windows.append((port, start, 10**12))
         return windows
 
-    def release_before(self, cycle):
-        candidates = [release for release in self.releases if release <= cycle]
-        return candidates[-1] if candidates else self.releases[0]
-
     def near_block_reset(self, sof, end):
         return any(sof <= release + 40 and end + RESET_SLACK >= start
                    for start, release in self.block_windows)
@@ -65,13 +62,14 @@ class Expected:
         checked_reads = [command for command in scenario["commands"] if command[0] == "rd"]
         aborted = {address for _, address in log.aborts}
         position = 0
-        for issue, done, address, data, response in log.reads:
+        for index, (issue, done, address, data, response) in enumerate(log.reads):
             while (position < len(checked_reads) and checked_reads[position][3] != address
                    and checked_reads[position][3] in aborted):
                 position += 1
             check = position < len(checked_reads) and checked_reads[position][4]
             position += 1
-            events.append((issue, 2, "read", (address, data, response, check, issue)))
+            taken = log.read_taken[index] if index < len(log.read_taken) else None
+            events.append((issue, 2, "read", (address, data, response, check, issue, taken)))
         for ident, (port, sof, lane) in log.rx.items():
             events.append((sof, 3, "frame", (ident, sof, lane)))
         for ident, accept in log.injects.items():
@@ -85,8 +83,14 @@ class Expected:
             elif kind == "write":
                 self.switch.write(*payload)
             elif kind == "read":
-                address, data, response, check, issue = payload
-                if check:
+                address, data, response, check, issue, taken = payload
+                timed = None
+                if check and reg.TB_CTRL <= address <= reg.TB_PPS_FRAC and taken is not None:
+                    timed = self.time.read(address, taken)
+                if timed is not None:
+                    self.read_checks.append((issue, address, data, response, timed[0], timed[1],
+                                             reg.RESP_OKAY))
+                elif check:
                     value, mask, expected_response = self.switch.expected_read(address)
                     self.read_checks.append((issue, address, data, response, value, mask,
                                              expected_response))
@@ -138,8 +142,9 @@ class Expected:
                 copy.cut_ok = True
             self.copies.append(copy)
 
-    def timebase(self, cycle, delta):
-        return tb.TimeBase(self.release_before(cycle) + delta)
+    def timebase(self, cycle):
+        """Time base in force at a cycle, with its origin where the specification puts it."""
+        return self.time.timebase(cycle)
 
     def touches_reset(self, ports, start, end):
         """True when a capture from start to end overlaps a reset of the block or of a port."""

@@ -2,8 +2,6 @@
 """Compares a top-level run with the reference model and decodes its egress with tshark."""
 
 import argparse
-import contextlib
-import io
 import json
 import os
 import struct
@@ -21,7 +19,6 @@ from model.runlog import RunLog  # noqa: E402
 
 LATENCY_LIMIT = 16
 DEFICIT_MAX = 7
-ORIGIN_WINDOW = range(-8, 9)
 MAX_REPORTED = 25
 
 
@@ -56,10 +53,9 @@ def first_difference(expected, seen):
 class FrameMatcher:
     """Matches captures on each egress to the model's copies, in order per ingress and class."""
 
-    def __init__(self, expected, log, delta):
+    def __init__(self, expected, log):
         self.expected = expected
         self.log = log
-        self.delta = delta
         self.queues = {}
         for copy in expected.copies:
             self.queues.setdefault(copy.egress, {}).setdefault(
@@ -73,7 +69,7 @@ class FrameMatcher:
         self.skipped = []
 
     def render(self, copy, frame):
-        timebase = self.expected.timebase(copy.sof_cycle, self.delta)
+        timebase = self.expected.timebase(copy.sof_cycle)
         return copy.render(timebase, frame.cycle, frame.lane == 8)
 
     def fits(self, copy, frame):
@@ -158,29 +154,8 @@ class FrameMatcher:
         return best
 
 
-def stamp_dependent(expected):
-    return any(copy.uses_time() for copy in expected.copies)
-
-
-def choose_origin(expected, log):
-    if not stamp_dependent(expected) and not expected.cpu_copies:
-        return 0, None
-    scores = []
-    for delta in ORIGIN_WINDOW:
-        timed = 0
-        if stamp_dependent(expected):
-            matcher = FrameMatcher(expected, log, delta)
-            matcher.run()
-            timed = sum(1 for copy, _ in matcher.matched if copy.uses_time())
-        with contextlib.redirect_stdout(io.StringIO()):
-            timed += check_cpu(Tally(), expected, log, delta)
-        scores.append((timed, -abs(delta), delta))
-    scores.sort(reverse=True)
-    return scores[0][2], scores[0][0]
-
-
-def check_frames(tally, expected, log, delta):
-    matcher = FrameMatcher(expected, log, delta)
+def check_frames(tally, expected, log):
+    matcher = FrameMatcher(expected, log)
     matcher.run()
     latencies = []
     for copy, frame in matcher.matched:
@@ -244,7 +219,7 @@ def check_wire(tally, expected, log):
         tally.check("protocol", False, f"{kind} violation {' '.join(values)}")
 
 
-def check_cpu(tally, expected, log, delta):
+def check_cpu(tally, expected, log):
     queues = {}
     for copy in expected.cpu_copies:
         queues.setdefault((copy.ingress, copy.mc_class), []).append(copy)
@@ -263,7 +238,7 @@ def check_cpu(tally, expected, log, delta):
         for key, queue in queues.items():
             for index in range(pointers[key], len(queue)):
                 copy = queue[index]
-                header = copy.header(expected.timebase(copy.sof_cycle, delta))
+                header = copy.header(expected.timebase(copy.sof_cycle))
                 if copy.body == data and header == first:
                     found = (key, index)
                     break
@@ -304,6 +279,32 @@ def check_bus(tally, expected, log, scenario):
     for ident in list(expected.frames) + list(expected.injects):
         tally.check("stimulus", ident in log.rx or ident in log.injects,
                     f"frame {ident} was never sent by the testbench")
+
+
+def check_time(tally, expected, log):
+    """1PPS output against the model, and every time-base write placed in its cycle."""
+    for address in expected.time.missing:
+        tally.check("time", False, f"write of {address:04x} has no handshake cycle in the log")
+    if not expected.time.pps_used:
+        return
+    last = log.end if log.end is not None else (log.timeout or 0)
+    wanted = expected.time.pps_pulses(last)
+    seen = []
+    rise = None
+    for cycle, level in log.pps_out:
+        if level and rise is None:
+            rise = cycle
+        elif not level and rise is not None:
+            seen.append((rise, cycle - 1))
+            rise = None
+    if rise is not None:
+        seen.append((rise, last))
+    for pulse in wanted:
+        tally.check("pps-out", pulse in seen, f"pps_out pulse {pulse[0]}..{pulse[1]} expected, "
+                    f"seen {seen[:4]}")
+    for pulse in seen:
+        if pulse not in wanted:
+            tally.check("pps-out", False, f"pps_out high {pulse[0]}..{pulse[1]} unexpected")
 
 
 COUNTED_ERRORS = {"fcs": "drop_fcs", "runt": "drop_runt", "code": "drop_code",
@@ -432,15 +433,13 @@ def main():
     tally.check("run", not log.unparsed, f"unparsed log lines {log.unparsed[:3]}")
 
     expected = Expected(scenario, log)
-    delta, timed = choose_origin(expected, log)
-    if timed is not None:
-        print(f"time of day origin: reset release {delta:+d} cycles ({timed} stamped copies fit)")
     check_bus(tally, expected, log, scenario)
-    matcher, latencies = check_frames(tally, expected, log, delta)
+    check_time(tally, expected, log)
+    matcher, latencies = check_frames(tally, expected, log)
     check_wire(tally, expected, log)
     check_udp(tally, matcher)
     check_tshark(tally, matcher, args.folder)
-    cpu_delivered = check_cpu(tally, expected, log, delta)
+    cpu_delivered = check_cpu(tally, expected, log)
     check_counters(tally, expected, log)
 
     limits = scenario.get("notes", {})
