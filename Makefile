@@ -99,10 +99,27 @@ top-cases: | test-clean
 	  done; \
 	fi
 
+# Checker self-test: the recorded run of a case with trailers, PTP correction
+# and CPU copies, moved by one cycle, must fail every stamp it moves.
+
+CHECK_SELFTEST_RUN := $(BUILD)/dv/runs/ptp_timestamp
+
+.PHONY: checker-selftest
+checker-selftest: top-cases
+	@mkdir -p $(BUILD)/top $(RESULTS)
+	@log=$(BUILD)/top/checker-selftest.log; status=fail; \
+	if $(PYTHON) -B dv/scripts/selftest_check.py $(CHECK_SELFTEST_RUN) > $$log 2>&1 \
+	   && grep -Eq '^checker-selftest: [1-9][0-9]* passed, 0 failed$$' $$log; then \
+	  status=pass; \
+	fi; \
+	echo "checker/selftest $$status" > $(RESULTS)/checker-selftest.result; \
+	echo "checker/selftest: $$status (log $$log)"; \
+	if [ $$status = fail ]; then tail -n 20 $$log; fi
+
 test-clean:
 	@rm -rf $(RESULTS)
 
-test: $(UNIT_RESULTS) top-cases
+test: $(UNIT_RESULTS) top-cases checker-selftest
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) test-summary
 
 # Known issues name top-level cases only, the first word of a line; a unit
