@@ -93,3 +93,29 @@ def igmp_report(sa, group, tag, vid=None):
     packet = ethernet(group_mac(group), sa, vid) / IP(src="10.0.0.5", dst=ip_text(group), ttl=1) / \
         IGMP(type=0x16, gaddr=ip_text(group))
     return fill(packet, 64, tag)
+
+
+# messageLength of Sync, Delay_Req, Pdelay_Req and Pdelay_Resp
+PTP_MESSAGE_LENGTH = {0: 44, 1: 44, 2: 54, 3: 54}
+
+
+def ptp_message(message_type, tag, correction):
+    length = PTP_MESSAGE_LENGTH[message_type]
+    raw = bytes(PTP(messageType=message_type, messageLength=length,
+                    correctionField=correction & 0xFFFFFFFFFFFFFFFF, sequenceId=tag & 0xFFFF))
+    return raw + bytes(length - len(raw))
+
+
+def ptp_event_ethernet(sa, tag, message_type, correction=0, vid=None, length=None):
+    """PTPv2 event message over Ethernet, zero-padded to length bytes with the FCS."""
+    raw = bytes(ethernet(PTP_MAC, sa, vid, 0x88F7)) + ptp_message(message_type, tag, correction)
+    return raw + bytes(max((length or 64) - 4 - len(raw), 0))
+
+
+def ptp_event_udp(sa, tag, message_type, correction=0, vid=None, length=None):
+    """PTPv2 event message over UDP/IPv4, padded inside UDP so the checksum covers it."""
+    message = ptp_message(message_type, tag, correction)
+    head = ethernet("01:00:5e:00:01:81", sa, vid) / IP(src="10.0.0.9", dst=PTP_IP, ttl=1) / \
+        UDP(sport=319, dport=319)
+    extra = max((length or 0) - 4 - len(bytes(head)) - len(message), 0)
+    return bytes(head / (message + bytes(extra)))

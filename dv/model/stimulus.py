@@ -45,6 +45,10 @@ class Stimulus:
     def block_reset(self, cycle, length=8):
         self.commands.append(("reset", self.epoch, cycle, length))
 
+    def pps(self, level, cycle=0):
+        """Drive pps_in to level from the given cycle of the current epoch on."""
+        self.commands.append(("pps", self.epoch, cycle, int(level)))
+
     def cpu_ready(self, percent, cycle=0):
         self.commands.append(("ready", self.epoch, cycle, percent))
 
@@ -156,6 +160,8 @@ class Stimulus:
                 lines.append(f"reset {command[1]} {command[2]} {command[3]}")
             elif kind == "ready":
                 lines.append(f"ready {command[1]} {command[2]} {command[3]}")
+            elif kind == "pps":
+                lines.append(f"pps {command[1]} {command[2]} {command[3]}")
         for frame in self.frames:
             length = len(frame["data"]) // 2
             lines.append("frame {id} {port} {epoch} {cycle} {lane} {code_error} ".format(**frame)
