@@ -14,10 +14,12 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from model import ethernet as eth  # noqa: E402
 from model import registers as reg  # noqa: E402
+from model import timebase as tb  # noqa: E402
 from model.expected import Expected  # noqa: E402
 from model.runlog import RunLog  # noqa: E402
 
 LATENCY_LIMIT = 16
+SPEED_NAMES = {tb.SPEED_10G: "10G", tb.SPEED_25G: "25G"}
 DEFICIT_MAX = 7
 MAX_REPORTED = 25
 
@@ -344,6 +346,46 @@ def check_counters(tally, expected, log):
                     f"{wanted}")
 
 
+def check_sweep(tally, expected, matcher, scenario):
+    """Every phase of the egress strobes at SOF, per speed, lane and size, on the model's cycle."""
+    sweep = scenario.get("notes", {}).get("phase_sweep")
+    if not sweep:
+        return
+    tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
+    phases = {}
+    worst = {}
+    counted = {}
+    for copy in expected.copies:
+        counted.setdefault((copy.ingress_speed, 8 if copy.sof_lane8 else 0), [0, 0])[1] += 1
+    for copy, frame in matcher.matched:
+        if copy.fixed_cycle is None or frame.cycle != copy.fixed_cycle:
+            continue
+        size = len(expected.frames[copy.frame_id]["data"]) // 2
+        lane = 8 if copy.sof_lane8 else 0
+        phase = (copy.sof_cycle + tx_phase[copy.egress]) % tb.PATTERN_PERIOD
+        phases.setdefault((copy.ingress_speed, lane, size), set()).add(phase)
+        key = (copy.ingress_speed, lane)
+        counted[key][0] += 1
+        latency = frame.cycle - copy.sof_cycle
+        if latency > worst.get(key, (-1,))[0]:
+            worst[key] = (latency, copy.frame_id, size)
+    speeds = sorted({copy.ingress_speed for copy in expected.copies})
+    for speed in speeds:
+        for lane in sweep["lanes"]:
+            for size in sweep["sizes"]:
+                seen = phases.get((speed, lane, size), set())
+                missing = sorted(set(range(tb.PATTERN_PERIOD)) - seen)
+                tally.check("phase-sweep", not missing, f"{SPEED_NAMES[speed]} lane {lane} "
+                            f"{size} bytes: no departure on the model's cycle at phases "
+                            f"{missing}")
+            if (speed, lane) in worst:
+                latency, frame_id, size = worst[(speed, lane)]
+                on_time, total = counted[(speed, lane)]
+                print(f"worst latency {SPEED_NAMES[speed]} to {SPEED_NAMES[speed]}, lane {lane}: "
+                      f"{latency} cycles (frame {frame_id}, {size} bytes), over the {on_time} of "
+                      f"{total} copies that left whole on the model's cycle")
+
+
 def write_pcap(path, frames):
     with open(path, "wb") as handle:
         handle.write(struct.pack("<IHHiIII", 0xA1B2C3D4, 2, 4, 0, 0, 65535, 1))
@@ -439,6 +481,7 @@ def main():
     check_wire(tally, expected, log)
     check_udp(tally, matcher)
     check_tshark(tally, matcher, args.folder)
+    check_sweep(tally, expected, matcher, scenario)
     cpu_delivered = check_cpu(tally, expected, log)
     check_counters(tally, expected, log)
 
