@@ -1,4 +1,4 @@
-"""PTP Sync over UDP and Ethernet with one-step correction and trailers, both speeds and lanes."""
+"""PTP event messages over UDP and Ethernet with one-step correction and trailers, both speeds."""
 
 from common import SPEED_10G, configure, frame_cycles, new_case, source, station
 from model import packets
@@ -30,24 +30,28 @@ def build(seed):
     tag = 0
     cycle = 20
     for ingress in (0, 4):
-        speed = stimulus.pcs[ingress]["speed"]
         for kind in ("udp", "ethernet", "plain", "udp-long"):
-            for vid in (None, 1, VLAN_KEEP):
-                for lane in (0, 8):
-                    correction = rng.choice((0, 0x10000, -0x2345, 0x7FFF0000))
-                    if kind == "udp":
-                        data = packets.ptp_sync_udp(source(ingress), tag, correction, vid=vid)
-                    elif kind == "udp-long":
-                        data = packets.ptp_sync_udp(source(ingress), tag, correction, vid=vid,
-                                                    length=1200)
-                    elif kind == "ethernet":
-                        data = packets.ptp_sync_ethernet(source(ingress), tag, correction, vid=vid)
-                    else:
-                        egress = 1 if ingress == 0 else 5
-                        data = packets.test_frame(station(egress), source(ingress), 300, tag,
-                                                  vid=vid)
-                    stimulus.frame(ingress, cycle, data, lane=lane)
-                    tag += 1
-                    # Leave every egress idle again, 25G copies of 10G frames included
-                    cycle += 2 * frame_cycles(len(data) + 30, SPEED_10G) + 80
+            # Every event message type on both lanes for the short PTP kinds
+            messages = (0, 1, 2, 3) if kind in ("udp", "ethernet") else (None,)
+            for message in messages:
+                for vid in (None, 1, VLAN_KEEP):
+                    for lane in (0, 8):
+                        correction = rng.choice((0, 0x10000, -0x2345, 0x7FFF0000))
+                        if kind == "udp":
+                            data = packets.ptp_event_udp(source(ingress), tag, message,
+                                                         correction, vid=vid)
+                        elif kind == "udp-long":
+                            data = packets.ptp_event_udp(source(ingress), tag, tag % 4,
+                                                         correction, vid=vid, length=1200)
+                        elif kind == "ethernet":
+                            data = packets.ptp_event_ethernet(source(ingress), tag, message,
+                                                              correction, vid=vid)
+                        else:
+                            egress = 1 if ingress == 0 else 5
+                            data = packets.test_frame(station(egress), source(ingress), 300, tag,
+                                                      vid=vid)
+                        stimulus.frame(ingress, cycle, data, lane=lane)
+                        tag += 1
+                        # Leave every egress idle again, 25G copies of 10G frames included
+                        cycle += 2 * frame_cycles(len(data) + 30, SPEED_10G) + 80
     return stimulus
