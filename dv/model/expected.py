@@ -1,6 +1,7 @@
 """Replays a run's stimulus through the switch model in cycle order."""
 
 from . import registers as reg
+from .learning import Ambiguous
 from .switch import NEAR_REQUEST, Switch
 from .timekeeping import TimeKeeping
 
@@ -20,6 +21,9 @@ class Expected:
         self.read_checks = []
         self.table_polls = []
         self.results = {}
+        self.ambiguities = []
+        # (cycle, status, static bit of the entry found) of each table command
+        self.table_results = []
         self.releases = [release for _, release in log.resets]
         self.block_windows = [(start, release) for start, release in log.resets[1:]]
         self.port_windows = self.soft_reset_windows(log)
@@ -81,12 +85,21 @@ class Expected:
             if kind == "reset":
                 self.switch.reset()
             elif kind == "write":
-                self.switch.write(*payload)
+                try:
+                    self.switch.write(*payload, cycle)
+                except Ambiguous as reason:
+                    self.ambiguities.append(f"write at cycle {cycle}: {reason}")
+                    self.switch.table_result = None
+                if payload[0] == reg.TBL_CMD:
+                    self.table_results.append((cycle, self.switch.table_result,
+                                               self.switch.table_entry))
             elif kind == "read":
                 address, data, response, check, issue, taken = payload
                 timed = None
                 if check and reg.TB_CTRL <= address <= reg.TB_PPS_FRAC and taken is not None:
                     timed = self.time.read(address, taken)
+                if check and address == reg.TBL_STATUS:
+                    timed = self.table_status_read(issue)
                 if timed is not None:
                     self.read_checks.append((issue, address, data, response, timed[0], timed[1],
                                              reg.RESP_OKAY))
@@ -99,6 +112,31 @@ class Expected:
             elif kind == "inject":
                 self.inject(log, *payload)
         self.unfix_contended()
+        self.finish_events(log)
+
+    def table_result(self, cycle):
+        """Expected status and entry of the last table command completed before a cycle."""
+        earlier = [result for done, *result in self.table_results if done < cycle]
+        return earlier[-1] if earlier else (None, None)
+
+    def table_status_read(self, cycle):
+        status, static = self.table_result(cycle)
+        if status is None:
+            return None
+        value = 0x2 | (status << 2)
+        if static is None:
+            return value, 0x1F
+        return value | (1 << 8) | (static << 10), 0x51F
+
+    def finish_events(self, log):
+        """Events of the whole run; those a reset or a stopped CPU port may lose are optional."""
+        last = log.end if log.end is not None else (log.timeout or 0)
+        self.switch.learning.finish(last)
+        self.events = self.switch.events
+        for event in self.events:
+            if self.near_block_reset(event.cycle, event.cycle) or \
+                    self.near_port_reset(self.num_ports, event.cycle, event.cycle):
+                event.must = False
 
     def unfix_contended(self):
         """Two frames that ask for one egress in nearly the same cycle may go either way."""
@@ -116,7 +154,11 @@ class Expected:
     def frame(self, log, ident, sof, lane):
         record = self.frames[ident]
         eof = log.rx_end.get(ident, sof)
-        result = self.switch.receive(record, sof, lane == 8, eof)
+        try:
+            result = self.switch.receive(record, sof, lane == 8, eof)
+        except Ambiguous as reason:
+            self.ambiguities.append(f"frame {ident}: {reason}")
+            return
         self.results[ident] = result
         ingress = record["port"]
         disturbed = self.near_block_reset(sof, eof) or self.near_port_reset(ingress, sof, eof)

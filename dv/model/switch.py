@@ -5,6 +5,7 @@ import math
 from . import ethernet as eth
 from . import registers as reg
 from . import timebase as tb
+from .learning import Learning
 
 IDLE_MARGIN = 8
 NEAR_REQUEST = 5
@@ -114,6 +115,8 @@ class Switch:
         self.num_ports = num_ports
         self.cpu = num_ports
         self.tx_phase = tx_phase or {port: 0 for port in range(num_ports)}
+        # Event messages to the CPU, kept across block resets
+        self.events = []
         self.reset()
 
     # State
@@ -123,7 +126,9 @@ class Switch:
         self.staging = {address: 0 for address in reg.STAGING}
         self.shadow = {port: dict(reg.PORT_RESET) for port in ports}
         self.active = {port: PortSettings() for port in ports}
-        self.unicast = {}
+        self.learning = Learning(self.events)
+        self.learning.set_period(self.globals[reg.AGING_PERIOD])
+        self.now = 0
         self.multicast = {}
         everyone = (1 << (self.num_ports + 1)) - 1
         self.vlans = {1: (everyone, (1 << self.num_ports) - 1)}
@@ -133,6 +138,8 @@ class Switch:
         self.held = {port: [] for port in ports}
         self.multicast_head = {port: -10**9 for port in ports}
         self.table_status = []
+        self.table_result = None
+        self.table_entry = None
 
     @property
     def device_id(self):
@@ -146,16 +153,19 @@ class Switch:
         return (self.globals[reg.FORWARD_CTRL] >> 6) & 3
 
     # Register bus
-    def write(self, address, data):
+    def write(self, address, data, cycle=0):
+        self.now = cycle
         if address in reg.GLOBAL_MASK:
             self.globals[address] = data & reg.GLOBAL_MASK[address]
+            if address == reg.AGING_PERIOD:
+                self.learning.set_period(self.globals[address])
         elif address in reg.STAGING:
             self.staging[address] = data & reg.STAGING_MASK[address]
         elif address == reg.COMMIT and data & 1:
             for port, values in self.shadow.items():
                 self.active[port] = PortSettings(values)
         elif address == reg.TBL_CMD:
-            self.table_command(data & 0xF, (data >> 4) & 3)
+            self.table_command(data & 0xF, (data >> 4) & 3, (data >> 8) & 1)
         elif reg.PORT_BASE <= address < reg.PORT_BASE + (self.num_ports + 1) * reg.PORT_STRIDE:
             port, offset = divmod(address - reg.PORT_BASE, reg.PORT_STRIDE)
             if offset in reg.PORT_MASK:
@@ -183,7 +193,10 @@ class Switch:
                 return self.shadow[port][offset], reg.PORT_MASK[offset], reg.RESP_OKAY
         return 0, 0, reg.RESP_OKAY
 
-    def table_command(self, op, table):
+    def table_command(self, op, table, static=1):
+        # Status the command must end with, where the model can tell
+        self.table_result = None
+        self.table_entry = None
         vid = self.staging[reg.TBL_VID]
         key = self.staging[reg.TBL_KEY_LO] | (self.staging[reg.TBL_KEY_HI] << 32)
         port_map = self.staging[reg.TBL_MAP_LO] | (self.staging[reg.TBL_MAP_HI] << 32)
@@ -192,6 +205,7 @@ class Switch:
         group_mac = (key >> 40) & 1
         if table == reg.TBL_UC and op == reg.TBL_OP_INSERT and (
                 group_mac or self.staging[reg.TBL_PORT] > self.num_ports):
+            self.table_result = reg.TBL_BAD_ARG
             return
         if table == reg.TBL_MC and op in (reg.TBL_OP_INSERT, reg.TBL_OP_DELETE,
                                           reg.TBL_OP_LOOKUP) and (key & 0xFFFFFFFF) >> 28 != 0xE:
@@ -200,12 +214,28 @@ class Switch:
         if vlan_op != (table == reg.TBL_VLAN):
             return
 
+        mac_key = (vid, key.to_bytes(6, "big"))
+        if table == reg.TBL_UC and op in (reg.TBL_OP_INSERT, reg.TBL_OP_DELETE,
+                                          reg.TBL_OP_LOOKUP):
+            found = self.learning.lookup(mac_key, self.now)
+            if op == reg.TBL_OP_INSERT:
+                self.table_result = reg.TBL_OK if found is None else reg.TBL_EXISTS
+            elif found is None:
+                self.table_result = reg.TBL_NOT_FOUND
+            else:
+                self.table_result = reg.TBL_OK
+                if op == reg.TBL_OP_LOOKUP:
+                    # The entry found is written back into the argument registers
+                    self.staging[reg.TBL_PORT] = found
+                    self.table_entry = self.learning.entries[mac_key].static
         if op == reg.TBL_OP_INSERT and table == reg.TBL_UC:
-            self.unicast[(vid, key.to_bytes(6, "big"))] = self.staging[reg.TBL_PORT]
+            self.learning.insert(mac_key, self.staging[reg.TBL_PORT], static, self.now)
         elif op == reg.TBL_OP_INSERT and table == reg.TBL_MC:
             self.multicast[(vid, key & 0xFFFFFFFF)] = port_map
         elif op == reg.TBL_OP_DELETE and table == reg.TBL_UC:
-            self.unicast.pop((vid, key.to_bytes(6, "big")), None)
+            self.learning.delete(mac_key)
+        elif op == reg.TBL_OP_FLUSH_DYNAMIC and table == reg.TBL_UC:
+            self.learning.flush_dynamic()
         elif op == reg.TBL_OP_DELETE and table == reg.TBL_MC:
             self.multicast.pop((vid, key & 0xFFFFFFFF), None)
         elif op == reg.TBL_OP_VLAN_WRITE:
@@ -245,7 +275,7 @@ class Switch:
                 if self.forward_bit(3):
                     port_map |= cpu_bit
         else:
-            hit = self.unicast.get((vid, parsed.da))
+            hit = self.learning.lookup((vid, parsed.da), self.now)
             if hit is not None:
                 port_map = 1 << hit
                 if hit == self.cpu:
@@ -294,7 +324,7 @@ class Switch:
                 if self.forward_bit(3):
                     port_map |= 1 << self.cpu
         else:
-            hit = self.unicast.get((decision["vid"], da))
+            hit = self.learning.lookup((decision["vid"], da), self.now)
             if hit is not None:
                 port_map = 1 << hit
             else:
@@ -333,6 +363,7 @@ class Switch:
         ingress = record["port"]
         frame = bytes.fromhex(record["data"])
         settings = self.active[ingress]
+        self.now = sof
         decision = self.forward(ingress, frame)
         error, body, orig_fcs = self.verdict(ingress, frame, record["code_error"])
         parsed = eth.Parsed(frame)
@@ -341,6 +372,11 @@ class Switch:
         if decision["drop"] or not self.active[ingress].values[reg.PORT_CTRL] & 1:
             return result
         in_speed = settings.speed
+
+        # Only a good frame of a VLAN member teaches, once it has ended
+        learn = (settings.values[reg.PORT_CFG] >> 5) & 1
+        if learn and error is None and not parsed.sa[0] & 1 and any(parsed.sa):
+            self.learning.learn((decision["vid"], parsed.sa), ingress, eof)
 
         # Admission reserves an MTU-sized frame; while stored frames may still fill the
         # buffer, the model cannot tell whether this one is admitted

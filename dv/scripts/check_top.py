@@ -16,6 +16,7 @@ from model import ethernet as eth  # noqa: E402
 from model import registers as reg  # noqa: E402
 from model import timebase as tb  # noqa: E402
 from model.expected import Expected  # noqa: E402
+from model.learning import decode_event  # noqa: E402
 from model.runlog import RunLog  # noqa: E402
 
 LATENCY_LIMIT = 16
@@ -227,10 +228,11 @@ def check_cpu(tally, expected, log):
         queues.setdefault((copy.ingress, copy.mc_class), []).append(copy)
     pointers = {key: 0 for key in queues}
     delivered = 0
+    events = []
     for beats in log.cpu_frames():
         first = beats[0][1]
         if len(beats) == 1 and first >> 127:
-            tally.check("cpu-event", True)
+            events.append((beats[0][0], first))
             continue
         data = b""
         for _, tdata, keep, _ in beats[1:]:
@@ -260,7 +262,28 @@ def check_cpu(tally, expected, log):
             if copy.must:
                 tally.check("cpu", False, f"frame {copy.frame_id} from port {copy.ingress} never "
                             "reached the CPU")
+    check_events(tally, expected, events)
     return delivered
+
+
+def check_events(tally, expected, events):
+    """Event messages on m_axis against the model's, as a multiset since their order is free."""
+    waiting = list(expected.events)
+    for cycle, value in events:
+        fields, stray = decode_event(value)
+        tally.check("cpu-event", stray == 0, f"event at cycle {cycle} has bits set outside its "
+                    f"fields: {value:032x}")
+        match = next((event for event in waiting if event.key() == fields), None)
+        if match is None:
+            tally.check("cpu-event", False, f"event at cycle {cycle} not expected: kind "
+                        f"{fields[0]} VID {fields[1]} MAC {fields[2].hex(':')} port {fields[3]} "
+                        f"old port {fields[4]}")
+            continue
+        waiting.remove(match)
+        tally.check("cpu-event", True)
+    for event in waiting:
+        if event.must:
+            tally.check("cpu-event", False, f"event never reached the CPU: {event}")
 
 
 def check_bus(tally, expected, log, scenario):
@@ -277,7 +300,10 @@ def check_bus(tally, expected, log, scenario):
         tally.check("poll", matched == 1, f"poll of {address:04x} from {issue} gave up, last "
                     f"{data:08x}")
         if address == reg.TBL_STATUS and matched:
-            tally.check("table", (data >> 2) & 7 == 0, f"table command status {(data >> 2) & 7}")
+            wanted, _ = expected.table_result(issue)
+            wanted = reg.TBL_OK if wanted is None else wanted
+            tally.check("table", (data >> 2) & 7 == wanted, f"table command status "
+                        f"{(data >> 2) & 7}, expected {wanted}, poll from cycle {issue}")
     for ident in list(expected.frames) + list(expected.injects):
         tally.check("stimulus", ident in log.rx or ident in log.injects,
                     f"frame {ident} was never sent by the testbench")
@@ -475,6 +501,8 @@ def main():
     tally.check("run", not log.unparsed, f"unparsed log lines {log.unparsed[:3]}")
 
     expected = Expected(scenario, log)
+    for reason in expected.ambiguities:
+        tally.check("model", False, f"no single expected outcome: {reason}")
     check_bus(tally, expected, log, scenario)
     check_time(tally, expected, log)
     matcher, latencies = check_frames(tally, expected, log)
