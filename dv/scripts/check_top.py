@@ -363,6 +363,13 @@ def check_counters(tally, expected, log):
             wanted = sum(expected.results.get(ident, {}).get("decision_stomps", 0)
                          for ident, (rx_port, _, _) in log.rx.items()
                          if rx_port == port and log.rx_end.get(ident, issue) < issue)
+        elif name == "drop_cpu_limit":
+            # Every CPU copy of the port's frames either reached the CPU or was counted here
+            offered = sum(1 for copy in expected.cpu_copies if copy.ingress == port
+                          and log.rx_end.get(copy.frame_id, issue) < issue)
+            delivered = sum(1 for beats in log.cpu_frames() if len(beats) > 1
+                            and beats[-1][0] < issue and (beats[0][1] >> 8) & 0x3F == port)
+            wanted = offered - delivered
         elif name in ("tx_frames", "tx_stomped"):
             wanted = sum(1 for frame in log.tx if frame.port == port and frame.cycle < issue
                          and (name == "tx_frames" or frame.error))
