@@ -8,10 +8,9 @@ PTP_GROUP = 0xE0000181
 VLAN_KEEP = 30
 EGRESS_MAP = 0b11101110
 TRAILERS = {1: 1, 2: 2, 3: 0, 5: 2, 6: 1, 7: 1}
-FRAME_SPACING = 500
-# An event is written this long after the SOF of a long 10G frame, whose stored
-# 25G copies leave after the event takes effect
-EVENT_DELAY = 100
+SLOT = 1000
+FIRST_SLOT = 700
+LONG = 900
 PULSE_WIDE = 1000
 SECONDS = 0x1_FFFF_FFFF
 
@@ -54,8 +53,8 @@ def pps_control(stimulus, cycle, enable, width, clear=False):
 
 
 def events(stimulus):
-    """Bus commands and 1PPS input levels, one slot of 2 x FRAME_SPACING cycles each."""
-    slots = iter(range(FRAME_SPACING + EVENT_DELAY + 100, 10**6, 2 * FRAME_SPACING))
+    """Bus commands and 1PPS input levels, one slot each; gives the cycle of each slot."""
+    slots = iter(range(FIRST_SLOT, 10**6, SLOT))
 
     # Seconds carry into the high word about 330 cycles after the step
     at = next(slots)
@@ -139,7 +138,7 @@ def events(stimulus):
     stimulus.write(reg.TB_PPS_CTRL, 2, cycle=at)
     capture_reads(stimulus)
     stimulus.pps(0, cycle=at + 100)
-    return at + FRAME_SPACING
+    return range(FIRST_SLOT, at + 1, SLOT)
 
 
 def build(seed):
@@ -164,30 +163,34 @@ def build(seed):
     stimulus.go()
     pps_control(stimulus, 0, 1, 5)
 
-    end = events(stimulus)
+    # Around each event: a long 10G frame whose stored 25G copies leave after the
+    # event, and a 25G PTP message whose 10G copies wait behind it. Between events a
+    # short frame and a long PTP message.
     tag = 0
-    cycle = 100
-    index = 0
-    while cycle < end:
-        ingress = 4 if index % 2 else 0
-        vid = rng.choice((None, 1, VLAN_KEEP))
-        kind = rng.choice(("udp", "ethernet", "plain")) if ingress == 0 else "long"
-        message = tag % 4
-        if kind == "udp":
-            data = packets.ptp_event_udp(source(ingress), tag, message, rng.choice((0, -0x2345)),
-                                         vid=vid)
-        elif kind == "ethernet":
-            data = packets.ptp_event_ethernet(source(ingress), tag, message, 0x10000, vid=vid)
-        elif kind == "plain":
-            data = packets.multicast_frame(PTP_GROUP, source(ingress), 300, tag, vid=vid)
-        elif index % 4 == 1:
-            data = packets.ptp_event_udp(source(ingress), tag, message, 0x7FFF0000, vid=vid,
-                                         length=900)
-        else:
-            data = packets.ptp_event_ethernet(source(ingress), tag, message, 0, vid=vid,
-                                              length=900)
-        stimulus.frame(ingress, cycle, data, lane=rng.choice((0, 8)))
-        tag += 1
-        index += 1
-        cycle += FRAME_SPACING
+    for at in events(stimulus):
+        for ingress, offset, kind in ((4, -150, "long"), (0, -2, "event"), (0, 300, "any"),
+                                      (4, 450, "long-ptp")):
+            vid = rng.choice((None, 1, VLAN_KEEP))
+            message = tag % 4
+            if kind == "any":
+                kind = rng.choice(("udp", "ethernet", "plain"))
+            elif kind == "event":
+                kind = rng.choice(("udp", "ethernet"))
+            if kind == "udp":
+                data = packets.ptp_event_udp(source(ingress), tag, message,
+                                             rng.choice((0, -0x2345)), vid=vid)
+            elif kind == "ethernet":
+                data = packets.ptp_event_ethernet(source(ingress), tag, message, 0x10000, vid=vid)
+            elif kind == "plain":
+                data = packets.multicast_frame(PTP_GROUP, source(ingress), 300, tag, vid=vid)
+            elif kind == "long":
+                data = packets.multicast_frame(PTP_GROUP, source(ingress), LONG, tag, vid=vid)
+            elif tag % 2:
+                data = packets.ptp_event_udp(source(ingress), tag, message, 0x7FFF0000, vid=vid,
+                                             length=LONG)
+            else:
+                data = packets.ptp_event_ethernet(source(ingress), tag, message, 0, vid=vid,
+                                                  length=LONG)
+            stimulus.frame(ingress, at + offset, data, lane=rng.choice((0, 8)))
+            tag += 1
     return stimulus
