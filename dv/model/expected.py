@@ -1,7 +1,7 @@
 """Replays a run's stimulus through the switch model in cycle order."""
 
 from . import registers as reg
-from .learning import Ambiguous
+from .learning import EVENT_FULL, EVENT_LEARNED, Ambiguous, decode_event
 from .switch import NEAR_REQUEST, Switch
 from .timekeeping import TimeKeeping
 
@@ -28,6 +28,7 @@ class Expected:
         self.block_windows = [(start, release) for start, release in log.resets[1:]]
         self.port_windows = self.soft_reset_windows(log)
         self.time = TimeKeeping(log)
+        self.switch.learning.outcomes = self.reported_outcomes(log)
         self.replay(scenario, log)
 
     def soft_reset_windows(self, log):
@@ -113,6 +114,17 @@ class Expected:
                 self.inject(log, *payload)
         self.unfix_contended()
         self.finish_events(log)
+
+    @staticmethod
+    def reported_outcomes(log):
+        """First learned or table-full event of each address and port on the CPU stream."""
+        outcomes = {}
+        for beats in log.cpu_frames():
+            if len(beats) == 1 and beats[0][1] >> 127:
+                (kind, vid, mac, port, _), _ = decode_event(beats[0][1])
+                if kind in (EVENT_LEARNED, EVENT_FULL):
+                    outcomes.setdefault(((vid, mac), port), kind)
+        return outcomes
 
     def table_result(self, cycle):
         """Expected status and entry of the last table command completed before a cycle."""

@@ -5,6 +5,8 @@ EVENT_MOVED = 2
 EVENT_AGED = 3
 EVENT_FULL = 4
 AGING_UNIT = 65536
+# Unicast entries that always fit; past them an insert may find no place
+GUARANTEED = 8192
 # A learned or moved entry is in every table copy within this many cycles of its
 # frame's end; a frame that looks it up sooner may see either entry
 SETTLE = 400
@@ -60,6 +62,11 @@ class Learning:
         self.entries = {}
         self.events = events
         self.period = 0
+        # Learned or table-full, as the run reported it, for requests whose outcome the
+        # specification leaves open: a full table, or a request that may be lost
+        self.outcomes = {}
+        self.lossy_requests = 0
+        self.inserted = 0
 
     def set_period(self, value):
         self.period = value
@@ -69,6 +76,7 @@ class Learning:
 
     def insert(self, key, port, static, cycle):
         # Entries written by a command hold at once and start with their hit bit set
+        self.inserted += key not in self.entries
         entry = Entry(port, static, -10**12)
         entry.last = cycle
         self.entries[key] = entry
@@ -104,11 +112,24 @@ class Learning:
             raise Ambiguous(f"entry {key[1].hex(':')} VID {key[0]} changes near cycle {cycle}")
         return entry.port
 
-    def learn(self, key, port, end):
-        """A good frame from the address ended on the port; requests run in frame end order."""
+    def learn(self, key, port, end, lossy=False):
+        """A good frame from the address ended on the port; requests run in frame end order.
+
+        A lossy request may be lost to a busy lookup or learn queue, which only the
+        drop counters tell.
+        """
         self.expire(key, end)
         entry = self.entries.get(key)
-        if entry is None:
+        if entry is None and (lossy or len(self.entries) >= GUARANTEED):
+            self.lossy_requests += lossy
+            outcome = self.outcomes.get((key, port))
+            if outcome == EVENT_LEARNED:
+                self.entries[key] = Entry(port, False, end)
+            if outcome in (EVENT_LEARNED, EVENT_FULL):
+                self.events.append(Event(outcome, key[0], key[1], port, port, end))
+            elif not lossy:
+                self.events.append(Event(EVENT_LEARNED, key[0], key[1], port, port, end))
+        elif entry is None:
             self.entries[key] = Entry(port, False, end)
             self.events.append(Event(EVENT_LEARNED, key[0], key[1], port, port, end))
         elif entry.static:

@@ -376,7 +376,8 @@ class Switch:
         # Only a good frame of a VLAN member teaches, once it has ended
         learn = (settings.values[reg.PORT_CFG] >> 5) & 1
         if learn and error is None and not parsed.sa[0] & 1 and any(parsed.sa):
-            self.learning.learn((decision["vid"], parsed.sa), ingress, eof)
+            self.learning.learn((decision["vid"], parsed.sa), ingress, eof,
+                                record.get("learn_lossy", False))
 
         # Admission reserves an MTU-sized frame; while stored frames may still fill the
         # buffer, the model cannot tell whether this one is admitted

@@ -16,13 +16,16 @@ from model import ethernet as eth  # noqa: E402
 from model import registers as reg  # noqa: E402
 from model import timebase as tb  # noqa: E402
 from model.expected import Expected  # noqa: E402
-from model.learning import decode_event  # noqa: E402
+from model.learning import (EVENT_AGED, EVENT_FULL, EVENT_LEARNED, GUARANTEED,  # noqa: E402
+                            decode_event)
 from model.runlog import RunLog  # noqa: E402
 
 LATENCY_LIMIT = 16
 SPEED_NAMES = {tb.SPEED_10G: "10G", tb.SPEED_25G: "25G"}
 DEFICIT_MAX = 7
 MAX_REPORTED = 25
+# Two ways of 1,280 buckets of four entries, and the stash
+UNICAST_PLACES = 2 * 1280 * 4 + 8
 
 
 class Tally:
@@ -268,22 +271,57 @@ def check_cpu(tally, expected, log):
 
 def check_events(tally, expected, events):
     """Event messages on m_axis against the model's, as a multiset since their order is free."""
-    waiting = list(expected.events)
+    waiting = {}
+    for event in expected.events:
+        waiting.setdefault(event.key(), []).append(event)
+    held = 0
     for cycle, value in events:
         fields, stray = decode_event(value)
         tally.check("cpu-event", stray == 0, f"event at cycle {cycle} has bits set outside its "
                     f"fields: {value:032x}")
-        match = next((event for event in waiting if event.key() == fields), None)
-        if match is None:
+        if not waiting.get(fields):
             tally.check("cpu-event", False, f"event at cycle {cycle} not expected: kind "
                         f"{fields[0]} VID {fields[1]} MAC {fields[2].hex(':')} port {fields[3]} "
                         f"old port {fields[4]}")
             continue
-        waiting.remove(match)
+        waiting[fields].pop(0)
         tally.check("cpu-event", True)
-    for event in waiting:
-        if event.must:
-            tally.check("cpu-event", False, f"event never reached the CPU: {event}")
+        # No insert may fail while the table holds fewer entries than always fit
+        if fields[0] == EVENT_FULL:
+            tally.check("table-full", held + expected.switch.learning.inserted >= GUARANTEED,
+                        f"table full at cycle {cycle} with {held} learned entries")
+        held += {EVENT_LEARNED: 1, EVENT_AGED: -1}.get(fields[0], 0)
+    for remaining in waiting.values():
+        for event in remaining:
+            if event.must:
+                tally.check("cpu-event", False, f"event never reached the CPU: {event}")
+
+
+def check_learn_fill(tally, expected, log, scenario):
+    """Every lossy learn request ended learned, table-full or in a drop counter."""
+    if not scenario.get("notes", {}).get("learn_fill"):
+        return
+    counters = {address: data for _, _, address, data, _ in log.reads
+                if address in (reg.SA_DROPS, reg.LEARN_DROPS, reg.EVENT_DROPS)}
+    if len(counters) != 3:
+        tally.check("learn-fill", False, "drop counters not read")
+        return
+    kinds = [decode_event(beats[0][1])[0][0] for beats in log.cpu_frames()
+             if len(beats) == 1 and beats[0][1] >> 127]
+    learned = kinds.count(EVENT_LEARNED)
+    full = kinds.count(EVENT_FULL)
+    dropped = counters[reg.SA_DROPS] + counters[reg.LEARN_DROPS]
+    requests = expected.switch.learning.lossy_requests
+    print(f"learn requests {requests}: {learned} learned, {full} table full, "
+          f"{counters[reg.SA_DROPS]} lookups not served, {counters[reg.LEARN_DROPS]} learn "
+          f"requests dropped, {counters[reg.EVENT_DROPS]} events dropped")
+    tally.check("learn-fill", counters[reg.EVENT_DROPS] == 0, "events dropped, so the "
+                "outcomes cannot be counted")
+    tally.check("learn-fill", learned + full + dropped == requests, f"{learned} learned, {full} "
+                f"full and {dropped} dropped for {requests} requests")
+    tally.check("learn-fill", learned <= UNICAST_PLACES, f"{learned} entries learned, more than "
+                f"the table's {UNICAST_PLACES} places")
+    tally.check("learn-fill", full > 0, "no table-full event, so the table never filled")
 
 
 def check_bus(tally, expected, log, scenario):
@@ -517,6 +555,7 @@ def main():
     check_udp(tally, matcher)
     check_tshark(tally, matcher, args.folder)
     check_sweep(tally, expected, matcher, scenario)
+    check_learn_fill(tally, expected, log, scenario)
     cpu_delivered = check_cpu(tally, expected, log)
     check_counters(tally, expected, log)
 

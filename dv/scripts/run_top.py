@@ -20,7 +20,8 @@ CASES = ("unicast_e2e", "bad_fcs_stomp", "untag_pad", "multicast_split", "speed_
          "bypass_during_read", "diverted_order", "multicast_idle_busy", "learn_flood_order",
          "aliased_groups_10g", "two_slow_egresses",
          "multicast_10g_25g", "cut_25g_to_10g_and_admission",
-         "timebase_events", "latency_sweep", "learning_aging", "cpu_port")
+         "timebase_events", "latency_sweep", "learning_aging", "cpu_port",
+         "learning_table_full")
 
 
 def source_digest(root, file_list):
