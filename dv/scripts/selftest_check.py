@@ -6,6 +6,7 @@ import contextlib
 import io
 import json
 import os
+import random
 import shutil
 import sys
 import tempfile
@@ -15,6 +16,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from check_top import FrameMatcher, Tally, check_cpu  # noqa: E402
+from model import timebase as tb  # noqa: E402
 from model.expected import Expected  # noqa: E402
 from model.runlog import RunLog  # noqa: E402
 
@@ -70,6 +72,65 @@ DEPENDS = {
 }
 
 
+def stepped_time(origin, last, writes):
+    """Time of day and free-running time of every cycle, one cycle after the other."""
+    increment = (tb.INCR_NS_RESET << 32) | tb.INCR_FRAC_RESET
+    tod = free = 0
+    times = {origin: (0, 0)}
+    pending = {write + tb.UPDATE_DELAY: (kind, value) for write, kind, value in writes}
+    for cycle in range(origin + 1, last + 1):
+        kind, value = pending.get(cycle, (None, None))
+        if kind == "increment":
+            increment = value
+        tod += increment
+        free += increment
+        if kind == "step" and value[1] < tb.NS_PER_SEC:
+            tod = (value[0] * tb.NS_PER_SEC + value[1]) << 32
+        elif kind == "adjust" and abs(value) < tb.NS_PER_SEC:
+            tod += value << 32
+        times[cycle] = (tod, free)
+    return times
+
+
+def check_time_model(check, seed=1):
+    """The time-base model against a cycle-by-cycle count of the same writes."""
+    rng = random.Random(seed)
+    origin = 18
+    writes = []
+    cycle = origin
+    for _ in range(40):
+        cycle += rng.randrange(3, 400)
+        kind = rng.choice(("step", "adjust", "increment"))
+        if kind == "step":
+            value = (rng.randrange(1 << 40), rng.choice((0, 999_999_000, 1_000_000_000,
+                                                        rng.randrange(tb.NS_PER_SEC))))
+        elif kind == "adjust":
+            value = rng.choice((-1, 1)) * rng.choice((5, 2000, 999_999_999, 1_000_000_000))
+        else:
+            value = (rng.randrange(2, 6) << 32) | rng.randrange(1 << 32)
+        writes.append((cycle, kind, value))
+    last = cycle + 200
+    model = tb.TimeBase(origin)
+    for write, kind, value in writes:
+        if kind == "step":
+            model.step(write, *value)
+        elif kind == "adjust":
+            model.adjust(write, value)
+        else:
+            model.set_increment(write, value)
+    times = stepped_time(origin, last, writes)
+    wrong = [cycle for cycle in range(origin, last + 1)
+             if (model.raw(cycle), model.raw_free(cycle)) != times[cycle]]
+    check(not wrong, f"time-base model differs from the count in cycles {wrong[:5]}")
+    starts = [cycle for cycle in range(origin + 1, last + 1)
+              if times[cycle][0] // tb.SECOND == times[cycle - 1][0] // tb.SECOND + 1
+              and not any(kind == "step" and value[1] < tb.NS_PER_SEC
+                          and write + tb.UPDATE_DELAY == cycle for write, kind, value in writes)]
+    found = model.second_starts(origin + 1, last)
+    check(found == starts and len(starts) > 1, f"second starts {found[:5]} against "
+          f"{starts[:5]}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder", help="run folder of a top-level case with its tb_log.txt")
@@ -84,6 +145,7 @@ def main():
             failed += 1
             print(f"FAIL {message}")
 
+    check_time_model(check)
     if not os.path.exists(os.path.join(args.folder, "tb_log.txt")):
         check(False, f"no recorded run in {args.folder}")
         print(f"checker-selftest: {passed} passed, {failed} failed")
