@@ -417,12 +417,17 @@ def check_counters(tally, expected, log):
                     f"{wanted}")
 
 
-def check_sweep(tally, expected, matcher, scenario):
+def check_sweep(tally, expected, log, matcher, scenario):
     """Every phase of the egress strobes at SOF, per speed, lane and size, on the model's cycle."""
     sweep = scenario.get("notes", {}).get("phase_sweep")
     if not sweep:
         return
     tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
+    # The sweep places its frames by absolute cycle, after the set-up has ended
+    first_sof = min((cycle for _, cycle, _ in log.rx.values()), default=0)
+    last_write = max((done for _, done, _, _, _ in log.writes), default=0)
+    tally.check("phase-sweep", last_write < first_sof, f"set-up writes until cycle {last_write}, "
+                f"after the first SOF at {first_sof}")
     phases = {}
     worst = {}
     counted = {}
@@ -554,7 +559,7 @@ def main():
     check_wire(tally, expected, log)
     check_udp(tally, matcher)
     check_tshark(tally, matcher, args.folder)
-    check_sweep(tally, expected, matcher, scenario)
+    check_sweep(tally, expected, log, matcher, scenario)
     check_learn_fill(tally, expected, log, scenario)
     cpu_delivered = check_cpu(tally, expected, log)
     check_counters(tally, expected, log)
