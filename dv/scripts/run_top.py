@@ -21,7 +21,7 @@ CASES = ("unicast_e2e", "bad_fcs_stomp", "untag_pad", "multicast_split", "speed_
          "aliased_groups_10g", "two_slow_egresses",
          "multicast_10g_25g", "cut_25g_to_10g_and_admission",
          "timebase_events", "latency_sweep", "learning_aging", "cpu_port",
-         "learning_table_full")
+         "learning_table_full", "timebase_reset")
 
 
 def source_digest(root, file_list):
