@@ -112,10 +112,13 @@ def ptp_event_ethernet(sa, tag, message_type, correction=0, vid=None, length=Non
     return raw + bytes(max((length or 64) - 4 - len(raw), 0))
 
 
-def ptp_event_udp(sa, tag, message_type, correction=0, vid=None, length=None):
-    """PTPv2 event message over UDP/IPv4, padded inside UDP so the checksum covers it."""
+def ptp_event_udp(sa, tag, message_type, correction=0, vid=None, length=None, checksum=None):
+    """PTPv2 event message over UDP/IPv4, padded inside UDP so the checksum covers it.
+
+    A checksum of 0 sends the message without a UDP checksum.
+    """
     message = ptp_message(message_type, tag, correction)
     head = ethernet("01:00:5e:00:01:81", sa, vid) / IP(src="10.0.0.9", dst=PTP_IP, ttl=1) / \
-        UDP(sport=319, dport=319)
+        UDP(sport=319, dport=319, chksum=checksum)
     extra = max((length or 0) - 4 - len(bytes(head)) - len(message), 0)
     return bytes(head / (message + bytes(extra)))

@@ -38,8 +38,10 @@ def build(seed):
                     for lane in (0, 8):
                         correction = rng.choice((0, 0x10000, -0x2345, 0x7FFF0000))
                         if kind == "udp":
+                            # Some messages carry no UDP checksum, which must stay zero
+                            checksum = 0 if lane == 8 and vid == VLAN_KEEP else None
                             data = packets.ptp_event_udp(source(ingress), tag, message,
-                                                         correction, vid=vid)
+                                                         correction, vid=vid, checksum=checksum)
                         elif kind == "udp-long":
                             data = packets.ptp_event_udp(source(ingress), tag, tag % 4,
                                                          correction, vid=vid, length=1200)
