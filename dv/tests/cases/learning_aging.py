@@ -14,7 +14,7 @@ SIZE = 128
 
 
 def station(name):
-    return packets.mac(0x400 + "ABCDEGSVWXZ".index(name))
+    return packets.mac(0x400 + "ABCDEGSVWXYZ".index(name))
 
 
 def lookup(stimulus, name, cycle=0):
@@ -64,9 +64,11 @@ def build(seed):
     send(4, 1400, "00:00:00:00:00:00")
     send(4, 1600, station("S"))
     send(7, 1800, station("V"), vid=VLAN_SMALL)
+    stimulus.inject(2000, 1 << 1, packets.test_frame(unknown, station("X"), SIZE, tag)[:SIZE - 4])
+    tag += 1
 
     # Probes from the ports that do not learn
-    for index, name in enumerate("ABCDESV"):
+    for index, name in enumerate("ABCDESVX"):
         probe = PROBES[index % 2]
         send(probe, 2600 + index * 300, source(probe), da=station(name))
 
