@@ -1,5 +1,4 @@
-"""Traps with every CPU reason, injected frames to one, several and all ports, and a CPU that
-stops reading for a long time while traffic goes on."""
+"""CPU traps of every reason, injects to one, several and all ports, and a long CPU stall."""
 
 from scapy.contrib.igmp import IGMP
 from scapy.contrib.igmpv3 import IGMPv3, IGMPv3gr, IGMPv3mr
