@@ -1,5 +1,7 @@
 """PTP event messages over UDP and Ethernet with one-step correction and trailers, both speeds."""
 
+from scapy.layers.inet import IP, UDP, IPOption_NOP
+
 from common import SPEED_10G, configure, frame_cycles, new_case, source, station
 from model import packets
 from model import registers as reg
@@ -7,6 +9,15 @@ from model import registers as reg
 PTP_GROUP = 0xE0000181
 VLAN_KEEP = 30
 TRAILERS = {1: 1, 2: 2, 3: 0, 5: 1, 6: 2, 7: 0}
+
+
+def udp_with_options(sa, tag, correction, vid):
+    """Sync over UDP behind a six-word IPv4 header: its correctionField ends at byte 62
+    untagged, inside the 64 bytes the egress corrects, and at byte 66 tagged, outside."""
+    head = packets.ethernet("01:00:5e:00:01:81", sa, vid) / \
+        IP(src="10.0.0.9", dst=packets.PTP_IP, ttl=1, options=[IPOption_NOP()] * 4) / \
+        UDP(sport=319, dport=319)
+    return bytes(head / packets.ptp_message(0, tag, correction))
 
 
 def build(seed):
@@ -30,7 +41,7 @@ def build(seed):
     tag = 0
     cycle = 20
     for ingress in (0, 4):
-        for kind in ("udp", "ethernet", "plain", "udp-long"):
+        for kind in ("udp", "ethernet", "plain", "udp-long", "udp-options"):
             # Every event message type on both lanes for the short PTP kinds
             messages = (0, 1, 2, 3) if kind in ("udp", "ethernet") else (None,)
             for message in messages:
@@ -45,6 +56,8 @@ def build(seed):
                         elif kind == "udp-long":
                             data = packets.ptp_event_udp(source(ingress), tag, tag % 4,
                                                          correction, vid=vid, length=1200)
+                        elif kind == "udp-options":
+                            data = udp_with_options(source(ingress), tag, correction, vid)
                         elif kind == "ethernet":
                             data = packets.ptp_event_ethernet(source(ingress), tag, message,
                                                               correction, vid=vid)
