@@ -9,12 +9,12 @@ VLAN_SMALL = 20
 LEARNERS = range(6)
 PROBES = (6, 7)
 PASS = 65536
-# Frame sizes stay small, so every SA lookup is served at once
+# One frame at a time, so every source lookup is served
 SIZE = 128
 
 
 def station(name):
-    return packets.mac(0x400 + "ABCDEGSVWXYZ".index(name))
+    return packets.mac(0x400 + "ABCDESVXZ".index(name))
 
 
 def lookup(stimulus, name, cycle=0):
