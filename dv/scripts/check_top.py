@@ -321,7 +321,12 @@ def check_learn_fill(tally, expected, log, scenario):
                 f"full and {dropped} dropped for {requests} requests")
     tally.check("learn-fill", learned <= UNICAST_PLACES, f"{learned} entries learned, more than "
                 f"the table's {UNICAST_PLACES} places")
-    tally.check("learn-fill", full > 0, "no table-full event, so the table never filled")
+    # Requests that reach a table with no place left must end as table full
+    beyond = requests - dropped - UNICAST_PLACES
+    tally.check("learn-fill", beyond > 0, f"{dropped} requests dropped, so the {requests - dropped} "
+                f"left cannot fill the table's {UNICAST_PLACES} places")
+    tally.check("learn-fill", full >= beyond, f"{full} table-full events where at least {beyond} "
+                "requests found no place")
 
 
 def check_bus(tally, expected, log, scenario):

@@ -7,9 +7,12 @@ from model import registers as reg
 LEARNERS = (0, 1, 2)
 WITNESS = 7
 VLAN_BASE = 200
-# 11,100 new addresses for 10,248 places
-PER_LEARNER = 3700
-SPACING = 24
+# 12,600 new addresses for 10,248 places. The learn queue drops some of the first
+# 12,000, so the last 600 come slowly enough that each reaches the table.
+PER_LEARNER = 4000
+SPACING = 30
+TAIL = 200
+TAIL_SPACING = 150
 PROBES_FIRST = 5
 PROBES_LAST = 10
 
@@ -39,8 +42,9 @@ def build(seed):
     tag = 0
     end = 0
     for learner in LEARNERS:
-        for index in range(PER_LEARNER):
-            cycle = 100 + index * SPACING + learner * 7
+        for index in range(PER_LEARNER + TAIL):
+            cycle = 100 + min(index, PER_LEARNER) * SPACING + learner * 7
+            cycle += max(index - PER_LEARNER, 0) * TAIL_SPACING
             data = packets.test_frame(unknown, address(learner, index), 64, tag)
             stimulus.frame(learner, cycle, data, lane=rng.choice((0, 8)))
             # Lookup and learn queues may drop a request, which the counters then hold
@@ -62,12 +66,13 @@ def build(seed):
     stimulus.go()
     cycle = 200
     for learner in LEARNERS:
-        chosen = list(range(PROBES_FIRST)) + list(range(PER_LEARNER - PROBES_LAST, PER_LEARNER))
+        last = PER_LEARNER + TAIL
+        chosen = list(range(PROBES_FIRST)) + list(range(last - PROBES_LAST, last))
         for index in chosen:
             data = packets.test_frame(address(learner, index), packets.mac(0x6_0000 + tag), 64,
                                       tag)
             stimulus.frame(sink(learner), cycle, data, lane=rng.choice((0, 8)))
             tag += 1
             cycle += 200
-    stimulus.notes["learn_fill"] = {"requests": len(LEARNERS) * PER_LEARNER}
+    stimulus.notes["learn_fill"] = {"requests": len(LEARNERS) * (PER_LEARNER + TAIL)}
     return stimulus
