@@ -46,6 +46,9 @@ def build(seed):
     configure(stimulus, ptp=1, per_port=per_port)
     base = FLOOD_UC | FLOOD_MC | TRAP_IGMP
     stimulus.write(reg.FORWARD_CTRL, base | PTP_COPY)
+    # Port 0 reserves 37 pages for its MTU and the stalled CPU's copies take 3 pages
+    # each, so the limit is set low enough that a full CPU queue never blocks admission
+    stimulus.write(reg.CPU_PAGE_LIMIT, 64 - 37 - 3 + 1)
     stimulus.write(reg.DEVICE_ID, 0x77)
     for port in range(8):
         stimulus.uc_insert(1, packets.mac_bytes(station(port)), port)
