@@ -21,6 +21,7 @@ from model.learning import (EVENT_AGED, EVENT_FULL, EVENT_LEARNED, GUARANTEED,  
 from model.runlog import RunLog  # noqa: E402
 
 LATENCY_LIMIT = 16
+FULL_KEEP = 0xFFFF
 SPEED_NAMES = {tb.SPEED_10G: "10G", tb.SPEED_25G: "25G"}
 DEFICIT_MAX = 7
 MAX_REPORTED = 25
@@ -234,6 +235,15 @@ def check_cpu(tally, expected, log):
     events = []
     for beats in log.cpu_frames():
         first = beats[0][1]
+        # Every beat is full but the last of a frame, whose bytes sit in the low lanes;
+        # an event is one full beat
+        keeps = [keep for _, _, keep, _ in beats]
+        last_keep = keeps[-1]
+        whole = last_keep == FULL_KEEP if len(beats) == 1 else last_keep & (last_keep + 1) == 0
+        tally.check("cpu-keep", all(keep == FULL_KEEP for keep in keeps[:-1]) and whole
+                    and last_keep != 0,
+                    f"CPU stream beats from cycle {beats[0][0]} with tkeep "
+                    f"{' '.join(f'{keep:04x}' for keep in keeps[:4])}..{last_keep:04x}")
         if len(beats) == 1 and first >> 127:
             events.append((beats[0][0], first))
             continue
