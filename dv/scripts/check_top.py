@@ -333,8 +333,8 @@ def check_learn_fill(tally, expected, log, scenario):
                 f"the table's {UNICAST_PLACES} places")
     # Requests that reach a table with no place left must end as table full
     beyond = requests - dropped - UNICAST_PLACES
-    tally.check("learn-fill", beyond > 0, f"{dropped} requests dropped, so the {requests - dropped} "
-                f"left cannot fill the table's {UNICAST_PLACES} places")
+    tally.check("learn-fill", beyond > 0, f"{dropped} requests dropped, so the "
+                f"{requests - dropped} left cannot fill the table's {UNICAST_PLACES} places")
     tally.check("learn-fill", full >= beyond, f"{full} table-full events where at least {beyond} "
                 "requests found no place")
 
