@@ -48,12 +48,13 @@ SECOND = NS_PER_SEC << 32
 class Segment:
     """Time from cycle base on: raw counts of 2^-32 ns for the time of day and free-running time."""
 
-    def __init__(self, base, tod, free, increment, step=False):
+    def __init__(self, base, tod, free, increment, quiet=False):
         self.base = base
         self.tod = tod
         self.free = free
         self.increment = increment
-        self.step = step
+        # A step or a negative adjust never starts a second in its own cycle
+        self.quiet = quiet
 
 
 class TimeBase:
@@ -105,14 +106,14 @@ class TimeBase:
             return
         cycle = write_cycle + UPDATE_DELAY
         self.add(Segment(cycle, (seconds * NS_PER_SEC + nanoseconds) << 32, self.raw_free(cycle),
-                         self.segment(cycle).increment, step=True))
+                         self.segment(cycle).increment, quiet=True))
 
     def adjust(self, write_cycle, offset_ns):
         if abs(offset_ns) >= ADJUST_LIMIT:
             return
         cycle = write_cycle + UPDATE_DELAY
         self.add(Segment(cycle, self.raw(cycle) + (offset_ns << 32), self.raw_free(cycle),
-                         self.segment(cycle).increment))
+                         self.segment(cycle).increment, quiet=offset_ns < 0))
 
     def set_increment(self, write_cycle, increment):
         # The old increment still makes the time of cycle w+7
@@ -120,7 +121,8 @@ class TimeBase:
         self.add(Segment(cycle, self.raw(cycle), self.raw_free(cycle), increment))
 
     def second_starts(self, first, last):
-        """Cycles in first..last whose seconds are one more than the cycle before's, steps aside."""
+        """Cycles in first..last whose seconds are one more than the cycle before's, by counting
+        or by a positive adjust."""
         starts = []
         bounds = [segment.base for segment in self.segments[1:]] + [last + 1]
         for segment, bound in zip(self.segments, bounds):
@@ -130,7 +132,7 @@ class TimeBase:
                 continue
             if low == segment.base:
                 seconds = self.raw(low) // SECOND
-                if not segment.step and seconds == self.raw(low - 1) // SECOND + 1:
+                if not segment.quiet and seconds == self.raw(low - 1) // SECOND + 1:
                     starts.append(low)
                 low += 1
             # Inside a segment the time grows by one increment a cycle

@@ -92,6 +92,13 @@ def stepped_time(origin, last, writes):
     return times
 
 
+def quiet(kind, value):
+    """A step, or an adjust backwards, that takes effect starts no second."""
+    if kind == "step":
+        return value[1] < tb.NS_PER_SEC
+    return kind == "adjust" and -tb.NS_PER_SEC < value < 0
+
+
 def check_time_model(check, seed=1):
     """The time-base model against a cycle-by-cycle count of the same writes."""
     rng = random.Random(seed)
@@ -124,8 +131,8 @@ def check_time_model(check, seed=1):
     check(not wrong, f"time-base model differs from the count in cycles {wrong[:5]}")
     starts = [cycle for cycle in range(origin + 1, last + 1)
               if times[cycle][0] // tb.SECOND == times[cycle - 1][0] // tb.SECOND + 1
-              and not any(kind == "step" and value[1] < tb.NS_PER_SEC
-                          and write + tb.UPDATE_DELAY == cycle for write, kind, value in writes)]
+              and not any(write + tb.UPDATE_DELAY == cycle and quiet(kind, value)
+                          for write, kind, value in writes)]
     found = model.second_starts(origin + 1, last)
     check(found == starts and len(starts) > 1, f"second starts {found[:5]} against "
           f"{starts[:5]}")
