@@ -392,9 +392,14 @@ COUNTED_ERRORS = {"fcs": "drop_fcs", "runt": "drop_runt", "code": "drop_code",
                   "oversize": "drop_oversize"}
 
 
-def check_counters(tally, expected, log):
+def check_counters(tally, expected, log, scenario):
     """Counters read after the traffic: RX counts from the model, TX counts from the wire."""
     reads = [read for read in log.reads if reg.CNT_BASE <= read[2] < reg.CNT_BASE + 0x4000]
+    admissions = {}
+    for low, high in zip(reads[0::2], reads[1::2]):
+        port, offset = divmod(low[2] - reg.CNT_BASE, reg.CNT_STRIDE)
+        if high[2] == low[2] + 4 and reg.COUNTERS[offset // 8] == "drop_admission":
+            admissions[port] = low[3] | (high[3] << 32)
     for low, high in zip(reads[0::2], reads[1::2]):
         issue, _, address, low_value, _ = low
         if high[2] != address + 4:
@@ -417,12 +422,23 @@ def check_counters(tally, expected, log):
                          for ident, (rx_port, _, _) in log.rx.items()
                          if rx_port == port and log.rx_end.get(ident, issue) < issue)
         elif name == "drop_cpu_limit":
-            # Every CPU copy of the port's frames either reached the CPU or was counted here
+            # Once the CPU has read everything, each CPU copy of the port's frames reached
+            # it, was dropped at the limit, or went with a frame that failed admission,
+            # which only a read of that counter bounds. Before that, copies may still wait.
             offered = sum(1 for copy in expected.cpu_copies if copy.ingress == port
                           and log.rx_end.get(copy.frame_id, issue) < issue)
             delivered = sum(1 for beats in log.cpu_frames() if len(beats) > 1
                             and beats[-1][0] < issue and (beats[0][1] >> 8) & 0x3F == port)
-            wanted = offered - delivered
+            lost = offered - delivered
+            drained = scenario.get("notes", {}).get("cpu_drained_before_counters")
+            if port not in admissions or not drained:
+                tally.check("counter", value <= lost, f"port {port} drop_cpu_limit reads "
+                            f"{value}, more than the {lost} CPU copies lost")
+                continue
+            tally.check("counter", lost - admissions[port] <= value <= lost, f"port {port} "
+                        f"drop_cpu_limit reads {value}, {lost} CPU copies lost and "
+                        f"{admissions[port]} frames failed admission")
+            continue
         elif name in ("tx_frames", "tx_stomped"):
             wanted = sum(1 for frame in log.tx if frame.port == port and frame.cycle < issue
                          and (name == "tx_frames" or frame.error))
@@ -577,7 +593,7 @@ def main():
     check_sweep(tally, expected, log, matcher, scenario)
     check_learn_fill(tally, expected, log, scenario)
     cpu_delivered = check_cpu(tally, expected, log)
-    check_counters(tally, expected, log)
+    check_counters(tally, expected, log, scenario)
 
     limits = scenario.get("notes", {})
     musts = sum(1 for copy in expected.copies if copy.must)

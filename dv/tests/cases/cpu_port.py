@@ -132,7 +132,10 @@ def build(seed):
         step += 1
         cycle += SPACING
     stimulus.cpu_ready(100, cycle=stall + STALL + 2000)
-    stimulus.read_counters(range(9), ("drop_cpu_limit",), cycle=stall + STALL + 12000)
+    # The CPU reads again for 10,000 cycles before the counters are read
+    stimulus.read_counters(range(9), ("drop_cpu_limit", "drop_admission"),
+                           cycle=stall + STALL + 12000)
+    stimulus.notes["cpu_drained_before_counters"] = True
     stimulus.read_counters(range(8), ("tx_frames",))
     stimulus.drain = 4000
     return stimulus
