@@ -3,8 +3,9 @@
 import copy as copying
 
 from . import registers as reg
-from . import timebase as tb
+from .learning import EVENT_FULL, EVENT_LEARNED, Ambiguous, decode_event
 from .switch import NEAR_REQUEST, Switch
+from .timekeeping import TimeKeeping
 
 # Cycles a frame may still sit in the switch after its last byte arrived
 RESET_SLACK = 400
@@ -26,6 +27,9 @@ class Expected:
         self.read_checks = []
         self.table_polls = []
         self.results = {}
+        self.ambiguities = []
+        # (cycle, status, static bit of the entry found) of each table command
+        self.table_results = []
         self.releases = [release for _, release in log.resets]
         self.block_windows = [(start, release) for start, release in log.resets[1:]]
         self.port_windows = self.soft_reset_windows(log)
@@ -39,6 +43,8 @@ class Expected:
             self.table_windows = self.command_windows(log)
         self.either = {}
         self.pending = []
+        self.time = TimeKeeping(log)
+        self.switch.learning.outcomes = self.reported_outcomes(log)
         self.replay(scenario, log)
 
     def stopped_windows(self, log):
@@ -137,10 +143,6 @@ class Expected:
             windows.append((port, start, 10**12))
         return windows
 
-    def release_before(self, cycle):
-        candidates = [release for release in self.releases if release <= cycle]
-        return candidates[-1] if candidates else self.releases[0]
-
     def near_block_reset(self, sof, end):
         return any(sof <= release + 40 and end + RESET_SLACK >= start
                    for start, release in self.block_windows)
@@ -166,13 +168,14 @@ class Expected:
         checked_reads = [command for command in scenario["commands"] if command[0] == "rd"]
         aborted = {address for _, address in log.aborts}
         position = 0
-        for issue, done, address, data, response in log.reads:
+        for index, (issue, done, address, data, response) in enumerate(log.reads):
             while (position < len(checked_reads) and checked_reads[position][3] != address
                    and checked_reads[position][3] in aborted):
                 position += 1
             check = position < len(checked_reads) and checked_reads[position][4]
             position += 1
-            events.append((issue, 2, "read", (address, data, response, check, issue)))
+            taken = log.read_taken[index] if index < len(log.read_taken) else None
+            events.append((issue, 2, "read", (address, data, response, check, issue, taken)))
         for ident, (port, sof, lane) in log.rx.items():
             events.append((sof, 3, "frame", (ident, sof, lane)))
         for ident, accept in log.injects.items():
@@ -186,12 +189,27 @@ class Expected:
                 self.switch.reset()
             elif kind == "write":
                 before = self.tables() if payload[0] == reg.TBL_CMD else None
-                self.switch.write(*payload)
+                try:
+                    self.switch.write(*payload, cycle)
+                except Ambiguous as reason:
+                    self.ambiguities.append(f"write at cycle {cycle}: {reason}")
+                    self.switch.table_result = None
+                if payload[0] == reg.TBL_CMD:
+                    self.table_results.append((cycle, self.switch.table_result,
+                                               self.switch.table_entry))
                 if before is not None:
                     self.command_done(cycle, before)
             elif kind == "read":
-                address, data, response, check, issue = payload
-                if check:
+                address, data, response, check, issue, taken = payload
+                timed = None
+                if check and reg.TB_CTRL <= address <= reg.TB_PPS_FRAC and taken is not None:
+                    timed = self.time.read(address, taken)
+                if check and address == reg.TBL_STATUS:
+                    timed = self.table_status_read(issue)
+                if timed is not None:
+                    self.read_checks.append((issue, address, data, response, timed[0], timed[1],
+                                             reg.RESP_OKAY))
+                elif check:
                     value, mask, expected_response = self.switch.expected_read(address)
                     self.read_checks.append((issue, address, data, response, value, mask,
                                              expected_response))
@@ -201,6 +219,42 @@ class Expected:
                 self.inject(log, *payload)
         self.copies.sort(key=lambda copy: copy.sof_cycle)
         self.unfix_contended()
+        self.finish_events(log)
+
+    @staticmethod
+    def reported_outcomes(log):
+        """First learned or table-full event of each address and port on the CPU stream."""
+        outcomes = {}
+        for beats in log.cpu_frames():
+            if len(beats) == 1 and beats[0][1] >> 127:
+                (kind, vid, mac, port, _), _ = decode_event(beats[0][1])
+                if kind in (EVENT_LEARNED, EVENT_FULL):
+                    outcomes.setdefault(((vid, mac), port), kind)
+        return outcomes
+
+    def table_result(self, cycle):
+        """Expected status and entry of the last table command completed before a cycle."""
+        earlier = [result for done, *result in self.table_results if done < cycle]
+        return earlier[-1] if earlier else (None, None)
+
+    def table_status_read(self, cycle):
+        status, static = self.table_result(cycle)
+        if status is None:
+            return None
+        value = 0x2 | (status << 2)
+        if static is None:
+            return value, 0x1F
+        return value | (1 << 8) | (static << 10), 0x51F
+
+    def finish_events(self, log):
+        """Events of the whole run; those a reset or a stopped CPU port may lose are optional."""
+        last = log.end if log.end is not None else (log.timeout or 0)
+        self.switch.learning.finish(last)
+        self.events = self.switch.events
+        for event in self.events:
+            if self.near_block_reset(event.cycle, event.cycle) or \
+                    self.near_port_reset(self.num_ports, event.cycle, event.cycle):
+                event.must = False
 
     def command_done(self, cycle, before):
         """Frames that looked up before a command may have seen it: finish their other side."""
@@ -233,7 +287,11 @@ class Expected:
             return
         window = [done for done, first, last in self.table_windows if first <= sof <= last]
         model = copying.deepcopy(self.switch) if window else None
-        result = self.switch.receive(record, sof, lane == 8, eof)
+        try:
+            result = self.switch.receive(record, sof, lane == 8, eof)
+        except Ambiguous as reason:
+            self.ambiguities.append(f"frame {ident}: {reason}")
+            return
         self.results[ident] = result
         arguments = (record, sof, lane == 8, eof)
         if window and window[0] <= sof:
@@ -266,8 +324,9 @@ class Expected:
                 copy.cut_ok = True
             self.copies.append(copy)
 
-    def timebase(self, cycle, delta):
-        return tb.TimeBase(self.release_before(cycle) + delta)
+    def timebase(self, cycle):
+        """Time base in force at a cycle, with its origin where the specification puts it."""
+        return self.time.timebase(cycle)
 
     def touches_reset(self, ports, start, end):
         """True when a capture from start to end overlaps a reset of the block or of a port."""

@@ -2,9 +2,7 @@
 """Compares a top-level run with the reference model and decodes its egress with tshark."""
 
 import argparse
-import contextlib
 import importlib
-import io
 import json
 import os
 import struct
@@ -17,13 +15,19 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from model import ethernet as eth  # noqa: E402
 from model import registers as reg  # noqa: E402
+from model import timebase as tb  # noqa: E402
 from model.expected import Expected  # noqa: E402
+from model.learning import (EVENT_AGED, EVENT_FULL, EVENT_LEARNED, GUARANTEED,  # noqa: E402
+                            decode_event)
 from model.runlog import RunLog  # noqa: E402
 
 LATENCY_LIMIT = 16
+FULL_KEEP = 0xFFFF
+SPEED_NAMES = {tb.SPEED_10G: "10G", tb.SPEED_25G: "25G"}
 DEFICIT_MAX = 7
-ORIGIN_WINDOW = range(-8, 9)
 MAX_REPORTED = 25
+# Two ways of 1,280 buckets of four entries, and the stash
+UNICAST_PLACES = 2 * 1280 * 4 + 8
 
 
 class Tally:
@@ -57,10 +61,9 @@ def first_difference(expected, seen):
 class FrameMatcher:
     """Matches captures on each egress to the model's copies, in order per ingress and class."""
 
-    def __init__(self, expected, log, delta):
+    def __init__(self, expected, log):
         self.expected = expected
         self.log = log
-        self.delta = delta
         self.queues = {}
         for copy in expected.copies:
             self.queues.setdefault(copy.egress, {}).setdefault(
@@ -74,7 +77,7 @@ class FrameMatcher:
         self.skipped = []
 
     def render(self, copy, frame):
-        timebase = self.expected.timebase(copy.sof_cycle, self.delta)
+        timebase = self.expected.timebase(copy.sof_cycle)
         return copy.render(timebase, frame.cycle, frame.lane == 8)
 
     def fits(self, copy, frame):
@@ -162,29 +165,8 @@ class FrameMatcher:
         return best
 
 
-def stamp_dependent(expected):
-    return any(copy.uses_time() for copy in expected.copies)
-
-
-def choose_origin(expected, log):
-    if not stamp_dependent(expected) and not expected.cpu_copies:
-        return 0, None
-    scores = []
-    for delta in ORIGIN_WINDOW:
-        timed = 0
-        if stamp_dependent(expected):
-            matcher = FrameMatcher(expected, log, delta)
-            matcher.run()
-            timed = sum(1 for copy, _ in matcher.matched if copy.uses_time())
-        with contextlib.redirect_stdout(io.StringIO()):
-            timed += check_cpu(Tally(), expected, log, delta)
-        scores.append((timed, -abs(delta), delta))
-    scores.sort(reverse=True)
-    return scores[0][2], scores[0][0]
-
-
-def check_frames(tally, expected, log, delta):
-    matcher = FrameMatcher(expected, log, delta)
+def check_frames(tally, expected, log):
+    matcher = FrameMatcher(expected, log)
     matcher.run()
     latencies = []
     for copy, frame in matcher.matched:
@@ -268,16 +250,26 @@ def check_wire(tally, expected, log):
         tally.check("protocol", False, f"{kind} violation {' '.join(values)}")
 
 
-def check_cpu(tally, expected, log, delta):
+def check_cpu(tally, expected, log):
     queues = {}
     for copy in expected.cpu_copies:
         queues.setdefault((copy.ingress, copy.mc_class), []).append(copy)
     pointers = {key: 0 for key in queues}
     delivered = 0
+    events = []
     for beats in log.cpu_frames():
         first = beats[0][1]
+        # Every beat is full but the last of a frame, whose bytes sit in the low lanes;
+        # an event is one full beat
+        keeps = [keep for _, _, keep, _ in beats]
+        last_keep = keeps[-1]
+        whole = last_keep == FULL_KEEP if len(beats) == 1 else last_keep & (last_keep + 1) == 0
+        tally.check("cpu-keep", all(keep == FULL_KEEP for keep in keeps[:-1]) and whole
+                    and last_keep != 0,
+                    f"CPU stream beats from cycle {beats[0][0]} with tkeep "
+                    f"{' '.join(f'{keep:04x}' for keep in keeps[:4])}..{last_keep:04x}")
         if len(beats) == 1 and first >> 127:
-            tally.check("cpu-event", True)
+            events.append((beats[0][0], first))
             continue
         data = b""
         for _, tdata, keep, _ in beats[1:]:
@@ -287,7 +279,7 @@ def check_cpu(tally, expected, log, delta):
         for key, queue in queues.items():
             for index in range(pointers[key], len(queue)):
                 copy = queue[index]
-                header = copy.header(expected.timebase(copy.sof_cycle, delta))
+                header = copy.header(expected.timebase(copy.sof_cycle))
                 if copy.body == data and header == first:
                     found = (key, index)
                     break
@@ -307,7 +299,68 @@ def check_cpu(tally, expected, log, delta):
             if copy.must:
                 tally.check("cpu", False, f"frame {copy.frame_id} from port {copy.ingress} never "
                             "reached the CPU")
+    check_events(tally, expected, events)
     return delivered
+
+
+def check_events(tally, expected, events):
+    """Event messages on m_axis against the model's, as a multiset since their order is free."""
+    waiting = {}
+    for event in expected.events:
+        waiting.setdefault(event.key(), []).append(event)
+    held = 0
+    for cycle, value in events:
+        fields, stray = decode_event(value)
+        tally.check("cpu-event", stray == 0, f"event at cycle {cycle} has bits set outside its "
+                    f"fields: {value:032x}")
+        if not waiting.get(fields):
+            tally.check("cpu-event", False, f"event at cycle {cycle} not expected: kind "
+                        f"{fields[0]} VID {fields[1]} MAC {fields[2].hex(':')} port {fields[3]} "
+                        f"old port {fields[4]}")
+            continue
+        waiting[fields].pop(0)
+        tally.check("cpu-event", True)
+        # No insert may fail while the table holds fewer entries than always fit
+        if fields[0] == EVENT_FULL:
+            tally.check("table-full", held + expected.switch.learning.inserted >= GUARANTEED,
+                        f"table full at cycle {cycle} with {held} learned entries")
+        held += {EVENT_LEARNED: 1, EVENT_AGED: -1}.get(fields[0], 0)
+    for remaining in waiting.values():
+        for event in remaining:
+            if event.must:
+                tally.check("cpu-event", False, f"event never reached the CPU: {event}")
+
+
+def check_learn_fill(tally, expected, log, scenario):
+    """Every lossy learn request ended learned, table-full or in a drop counter."""
+    if not scenario.get("notes", {}).get("learn_fill"):
+        return
+    counters = {address: data for _, _, address, data, _ in log.reads
+                if address in (reg.SA_DROPS, reg.LEARN_DROPS, reg.EVENT_DROPS)}
+    if len(counters) != 3:
+        tally.check("learn-fill", False, "drop counters not read")
+        return
+    kinds = [decode_event(beats[0][1])[0][0] for beats in log.cpu_frames()
+             if len(beats) == 1 and beats[0][1] >> 127]
+    learned = kinds.count(EVENT_LEARNED)
+    full = kinds.count(EVENT_FULL)
+    dropped = counters[reg.SA_DROPS] + counters[reg.LEARN_DROPS]
+    requests = expected.switch.learning.lossy_requests
+    print(f"learn requests {requests}: {learned} learned, {full} table full, "
+          f"{counters[reg.SA_DROPS]} lookups not served, {counters[reg.LEARN_DROPS]} learn "
+          f"requests dropped, {counters[reg.EVENT_DROPS]} events dropped")
+    tally.check("learn-fill", counters[reg.EVENT_DROPS] == 0, "events dropped, so the "
+                "outcomes cannot be counted")
+    tally.check("learn-fill", learned + full + dropped == requests, f"{learned} learned, {full} "
+                f"full and {dropped} dropped for {requests} requests")
+    tally.check("learn-fill", learned <= UNICAST_PLACES, f"{learned} entries learned, more than "
+                f"the table's {UNICAST_PLACES} places")
+    # Requests that reach a table with no place left must end as table full
+    beyond = requests - dropped - UNICAST_PLACES
+    tally.check("learn-fill", beyond > 0, f"{dropped} requests dropped, so the "
+                f"{requests - dropped} left cannot fill the table's {UNICAST_PLACES} places")
+    tally.check("learn-fill", full >= beyond, f"{full} table-full events where at least {beyond} "
+                "requests found no place")
 
 
 def check_bus(tally, expected, log, scenario):
@@ -329,19 +382,53 @@ def check_bus(tally, expected, log, scenario):
         if address == reg.TBL_STATUS:
             table_polls += 1
         if address == reg.TBL_STATUS and matched and table_polls - 1 not in own_status:
-            tally.check("table", (data >> 2) & 7 == 0, f"table command status {(data >> 2) & 7}")
+            wanted, _ = expected.table_result(issue)
+            wanted = reg.TBL_OK if wanted is None else wanted
+            tally.check("table", (data >> 2) & 7 == wanted, f"table command status "
+                        f"{(data >> 2) & 7}, expected {wanted}, poll from cycle {issue}")
     for ident in list(expected.frames) + list(expected.injects):
         tally.check("stimulus", ident in log.rx or ident in log.injects,
                     f"frame {ident} was never sent by the testbench")
+
+
+def check_time(tally, expected, log):
+    """1PPS output against the model, and every time-base write placed in its cycle."""
+    for address in expected.time.missing:
+        tally.check("time", False, f"write of {address:04x} has no handshake cycle in the log")
+    if not expected.time.pps_used:
+        return
+    last = log.end if log.end is not None else (log.timeout or 0)
+    wanted = expected.time.pps_pulses(last)
+    seen = []
+    rise = None
+    for cycle, level in log.pps_out:
+        if level and rise is None:
+            rise = cycle
+        elif not level and rise is not None:
+            seen.append((rise, cycle - 1))
+            rise = None
+    if rise is not None:
+        seen.append((rise, last))
+    for pulse in wanted:
+        tally.check("pps-out", pulse in seen, f"pps_out pulse {pulse[0]}..{pulse[1]} expected, "
+                    f"seen {seen[:4]}")
+    for pulse in seen:
+        if pulse not in wanted:
+            tally.check("pps-out", False, f"pps_out high {pulse[0]}..{pulse[1]} unexpected")
 
 
 COUNTED_ERRORS = {"fcs": "drop_fcs", "runt": "drop_runt", "code": "drop_code",
                   "oversize": "drop_oversize"}
 
 
-def check_counters(tally, expected, log):
+def check_counters(tally, expected, log, scenario):
     """Counters read after the traffic: RX counts from the model, TX counts from the wire."""
     reads = [read for read in log.reads if reg.CNT_BASE <= read[2] < reg.CNT_BASE + 0x4000]
+    admissions = {}
+    for low, high in zip(reads[0::2], reads[1::2]):
+        port, offset = divmod(low[2] - reg.CNT_BASE, reg.CNT_STRIDE)
+        if high[2] == low[2] + 4 and reg.COUNTERS[offset // 8] == "drop_admission":
+            admissions[port] = low[3] | (high[3] << 32)
     for low, high in zip(reads[0::2], reads[1::2]):
         issue, _, address, low_value, _ = low
         if high[2] != address + 4:
@@ -365,6 +452,24 @@ def check_counters(tally, expected, log):
             wanted = sum(expected.results.get(ident, {}).get("decision_stomps", 0)
                          for ident, (rx_port, _, _) in log.rx.items()
                          if rx_port == port and log.rx_end.get(ident, issue) < issue)
+        elif name == "drop_cpu_limit":
+            # Once the CPU has read everything, each CPU copy of the port's frames reached
+            # it, was dropped at the limit, or went with a frame that failed admission,
+            # which only a read of that counter bounds. Before that, copies may still wait.
+            offered = sum(1 for copy in expected.cpu_copies if copy.ingress == port
+                          and log.rx_end.get(copy.frame_id, issue) < issue)
+            delivered = sum(1 for beats in log.cpu_frames() if len(beats) > 1
+                            and beats[-1][0] < issue and (beats[0][1] >> 8) & 0x3F == port)
+            lost = offered - delivered
+            drained = scenario.get("notes", {}).get("cpu_drained_before_counters")
+            if port not in admissions or not drained:
+                tally.check("counter", value <= lost, f"port {port} drop_cpu_limit reads "
+                            f"{value}, more than the {lost} CPU copies lost")
+                continue
+            tally.check("counter", lost - admissions[port] <= value <= lost, f"port {port} "
+                        f"drop_cpu_limit reads {value}, {lost} CPU copies lost and "
+                        f"{admissions[port]} frames failed admission")
+            continue
         elif name in ("tx_frames", "tx_stomped"):
             wanted = sum(1 for frame in log.tx if frame.port == port and frame.cycle < issue
                          and (name == "tx_frames" or frame.error))
@@ -372,6 +477,51 @@ def check_counters(tally, expected, log):
             continue
         tally.check("counter", value == wanted, f"port {port} {name} reads {value}, expected "
                     f"{wanted}")
+
+
+def check_sweep(tally, expected, log, matcher, scenario):
+    """Every phase of the egress strobes at SOF, per speed, lane and size, on the model's cycle."""
+    sweep = scenario.get("notes", {}).get("phase_sweep")
+    if not sweep:
+        return
+    tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
+    # The sweep places its frames by absolute cycle, after the set-up has ended
+    first_sof = min((cycle for _, cycle, _ in log.rx.values()), default=0)
+    last_write = max((done for _, done, _, _, _ in log.writes), default=0)
+    tally.check("phase-sweep", last_write < first_sof, f"set-up writes until cycle {last_write}, "
+                f"after the first SOF at {first_sof}")
+    phases = {}
+    worst = {}
+    counted = {}
+    for copy in expected.copies:
+        counted.setdefault((copy.ingress_speed, 8 if copy.sof_lane8 else 0), [0, 0])[1] += 1
+    for copy, frame in matcher.matched:
+        if copy.fixed_cycle is None or frame.cycle != copy.fixed_cycle:
+            continue
+        size = len(expected.frames[copy.frame_id]["data"]) // 2
+        lane = 8 if copy.sof_lane8 else 0
+        phase = (copy.sof_cycle + tx_phase[copy.egress]) % tb.PATTERN_PERIOD
+        phases.setdefault((copy.ingress_speed, lane, size), set()).add(phase)
+        key = (copy.ingress_speed, lane)
+        counted[key][0] += 1
+        latency = frame.cycle - copy.sof_cycle
+        if latency > worst.get(key, (-1,))[0]:
+            worst[key] = (latency, copy.frame_id, size)
+    speeds = sorted({copy.ingress_speed for copy in expected.copies})
+    for speed in speeds:
+        for lane in sweep["lanes"]:
+            for size in sweep["sizes"]:
+                seen = phases.get((speed, lane, size), set())
+                missing = sorted(set(range(tb.PATTERN_PERIOD)) - seen)
+                tally.check("phase-sweep", not missing, f"{SPEED_NAMES[speed]} lane {lane} "
+                            f"{size} bytes: no departure on the model's cycle at phases "
+                            f"{missing}")
+            if (speed, lane) in worst:
+                latency, frame_id, size = worst[(speed, lane)]
+                on_time, total = counted[(speed, lane)]
+                print(f"worst latency {SPEED_NAMES[speed]} to {SPEED_NAMES[speed]}, lane {lane}: "
+                      f"{latency} cycles (frame {frame_id}, {size} bytes), over the {on_time} of "
+                      f"{total} copies that left whole on the model's cycle")
 
 
 def write_pcap(path, frames):
@@ -473,16 +623,18 @@ def main():
     tally.check("run", not log.unparsed, f"unparsed log lines {log.unparsed[:3]}")
 
     expected = Expected(scenario, log)
-    delta, timed = choose_origin(expected, log)
-    if timed is not None:
-        print(f"time of day origin: reset release {delta:+d} cycles ({timed} stamped copies fit)")
+    for reason in expected.ambiguities:
+        tally.check("model", False, f"no single expected outcome: {reason}")
     check_bus(tally, expected, log, scenario)
-    matcher, latencies = check_frames(tally, expected, log, delta)
+    check_time(tally, expected, log)
+    matcher, latencies = check_frames(tally, expected, log)
     check_wire(tally, expected, log)
     check_udp(tally, matcher)
     check_tshark(tally, matcher, args.folder)
-    cpu_delivered = check_cpu(tally, expected, log, delta)
-    check_counters(tally, expected, log)
+    check_sweep(tally, expected, log, matcher, scenario)
+    check_learn_fill(tally, expected, log, scenario)
+    cpu_delivered = check_cpu(tally, expected, log)
+    check_counters(tally, expected, log, scenario)
     extra = case_checks(scenario["name"])
     if extra is not None:
         extra(tally, expected, log, matcher, scenario)

@@ -20,7 +20,9 @@ CASES = ("unicast_e2e", "bad_fcs_stomp", "untag_pad", "multicast_split", "speed_
          "ptp_timestamp", "reset_traffic", "early_group_10g", "untag_trailer", "fault_priority",
          "bypass_during_read", "diverted_order", "multicast_idle_busy", "learn_flood_order",
          "aliased_groups_10g", "two_slow_egresses",
-         "multicast_10g_25g", "cut_25g_to_10g_and_admission")
+         "multicast_10g_25g", "cut_25g_to_10g_and_admission",
+         "timebase_events", "latency_sweep", "learning_aging", "cpu_port",
+         "learning_table_full", "timebase_reset")
 
 # Settings across their range, corner cases, tables to capacity and resets
 CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
