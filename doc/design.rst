@@ -332,7 +332,8 @@ it out ahead for every cycle in which /S/ could leave.
 
 Each port gets, besides the time of its current cycle, the free-running time
 of the cycle two ahead (``fr_ahead`` in ``tg_time_t``), which the time
-distribution taps from its source stage. From the frame's header on, a
+distribution takes one register after its source stage, which leads the ports
+by three cycles. From the frame's header on, a
 three-stage pipeline in ``tg_ptp_patch`` runs every cycle:
 
 .. list-table::
@@ -369,12 +370,15 @@ lane 8 at a 25G port with the correction on.
 
 Bypass frames launch on their own cycle, and at 10G their old correctionField
 arrives well after /S/. For these the residence of the departure cycle is held
-(from the pipeline, or from the departure stamp when /S/ left before the
-editor took the header). The correctionField is then one add, and the checksum
-uses the carry found by comparing the old low 48 bits against 2\ :sup:`48`
-less the residence, worked out ahead. Both are ready two cycles after the old
-correctionField reaches the editor. The word holding either field waits in the
-editor until then.
+(from the pipeline, from the time of the /S/ cycle when the pipeline is not
+full yet, or from the departure stamp when /S/ left less than two cycles after
+the editor took the header). The correctionField is then one add. The checksum
+needs only the wrap past 2\ :sup:`64`, which is the carry out of the low 48
+bits with the high 16 bits all ones, and that carry is found by comparing the
+old low 48 bits against 2\ :sup:`48` less the residence, worked out ahead. The
+correctionField is ready two cycles after the old field reaches the editor,
+and the checksum two cycles after it and no sooner than three after /S/. The
+word holding either field waits in the editor until then.
 
 Example: a 10G Sync over UDP through the bypass, untagged, /S/ in lane 8 at
 both ends. /S/ leaves at cycle 12 at the earliest. The checksum (frame bytes
@@ -387,8 +391,9 @@ the editor may therefore take at most four cycles. The egress unit test drives
 exactly that delay at every phase of the transmit pattern.
 
 At 25G the bypass words come closer to /S/. A 25G strobe pattern never has
-three strobes in a row, so the second payload word after a lane-8 /S/ in cycle
-``t`` is loaded by cycle ``t+2`` at the earliest and the third by ``t+3``. In
+three strobes in a row, so after a lane-8 /S/ in cycle ``t`` the second
+payload word need not be loaded before cycle ``t+2``, nor the third before
+``t+3``. In
 the ``ptp_timestamp`` case the header reached the editor at cycle 11 or 12,
 the old correctionField of a message over Ethernet at 13 to 15 and over UDP at
 16. With the 25G launch at cycle 14 the patched words of a UDP message were one
@@ -443,14 +448,17 @@ an idle 10G egress. Cycle 0 is the cycle in which /S/ is at the receive pins.
    * - 12 to 16
      - /S/ leaves at the first egress strobe at or after cycle 12
    * - 16 or 17
-     - the last word, with the FCS, is at the receive pins. Its CRC verdict
-       reaches the end beat within two cycles and travels with it, so a bad
-       frame is stomped on the wire.
+     - the last word, with the FCS, is at the receive pins
+   * - 20 or 21
+     - /T/ arrives in lane 0 of the next word, which ends the frame with an
+       empty end beat. The CRC verdict travels with that beat, so a bad frame
+       is stomped on the wire.
 
 Meanwhile the data words take at most seven cycles from the receive pins to the
 transmit output register, both crossbar stages included, and the 10G egress
-takes them no faster than they arrive. The same frame at 25G leaves four
-cycles of this budget spare.
+takes them no faster than they arrive. At 25G the words come only 1.65
+cycles apart, and the launch at cycle 15 gives the margin (see `Transparent
+clock`_).
 
 The PTP update sets the lower bound on that data path. The UDP checksum leaves
 in the third word after /S/, 12 cycles later at 10G, and depends on the old
@@ -495,7 +503,7 @@ with another frame, and port 17 is an idle 10G port.
 1. The lookup result appears. Only port 5 is of the ingress speed, idle and
    without a queued multicast copy from port 3, so the fast path grants port 5
    and the frame streams to it through the bypass. It leaves port 5 by cycle
-   15.
+   16.
 2. The copies to ports 9 and 17 are queued on port 3's multicast queue, with
    residual map {9, 17}. The CPU copy goes to port 3's CPU queue.
 3. Port 17 is slower than the ingress, so its copy may cut through from the
