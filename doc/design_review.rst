@@ -6,7 +6,9 @@ for operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets were recomputed. Each row below is a case in
 which the plan as first written failed, with the fix now in the design. Rows 1
 to 11 were found on the plan before design work. Rows 12 to 17 are further
-cases, and row 16 replaces the fix of row 8.
+cases, and row 16 replaces the fix of row 8. Rows 18 to 22 come from a review
+of the one-step correction at 25G and of the launch rule it changed, worked
+through from the specification and the design notes alone.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -177,6 +179,49 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        header beat, and the port reports busy until copies queued before the
        release are dropped.
      - top-level case ``reset_traffic``
+   * - 18
+     - A UDP checksum updated with the carry out of the low 48 bits of the
+       correction sum is off by one when the high 16 bits are not all ones,
+       for example a correctionField of 0x0000_FFFF_FFFF_0000 plus a residence
+       of 0x10000.
+     - low
+     - The checksum takes the wrap past 2\ :sup:`64`, the 48-bit carry with
+       the high 16 bits all ones, in both the streamed and the late sum.
+     - editor unit test (correction trials near the 48 and 64-bit carries)
+   * - 19
+     - A look-ahead time taken straight from the time source would lead by
+       three cycles, not two, and put every residence one cycle off.
+     - low
+     - The look-ahead time is taken one register after the source, two cycles
+       ahead, and an assertion compares it with the port's time two cycles
+       later.
+     - top-level case ``ptp_timestamp``; assertion ``a_fr_ahead``
+   * - 20
+     - At a 25G egress with the correction on, PTP event messages over
+       Ethernet start in lane 8 only, so back-to-back 64-byte Syncs get gaps
+       of 8 and 24 bytes in turn and leave at about 95.5% of line rate.
+     - medium
+     - None yet. Starting them in lane 0 needs the sum for the departure
+       cycle one cycle earlier. Listed as a known issue.
+     - not covered yet
+   * - 21
+     - With the 25G launch at cycle 14, the old correctionField of a 25G UDP
+       message reaches the editor at cycle 16 and the checksum word is a cycle
+       late at some strobe phases, so the frame is cut short.
+     - high
+     - The 25G launch is at cycle 15, which still leaves by cycle 16, and the
+       late sum takes two cycles. The margin is zero at some phases, so the
+       budget rests on the worst phase being in the tests.
+     - top-level case ``ptp_timestamp``
+   * - 22
+     - The editor holds one frame, so a stored PTP message over UDP at a 25G
+       egress can start only once the editor has its correctionField, which
+       comes late when frames are short and back to back. Some gaps are then
+       longer than the shortest the deficit idle count allows.
+     - medium
+     - None yet. The launch rule allows the wait, and the loss is listed as
+       a known issue.
+     - not covered yet
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
