@@ -81,10 +81,10 @@ RAMs and synchronizers are only used through the wrappers in ``rtl/common``,
 and the concurrent assertions sit in checker modules in ``rtl/chk``, bound to
 the units.
 
-Arrays over 4,096 bits sit behind a RAM wrapper, which maps them to macros in
-the layout build. The time base and the statistics keep the two flop arrays
-below, because every entry is read or written at once. Sizes are for the
-32-port build.
+Arrays over 4,096 bits sit behind a RAM wrapper, which maps them to the RAM
+macros of the PDK in synthesis. The time base and the statistics keep the two
+flop arrays below, because every entry is read or written at once. Sizes are
+for the 32-port build.
 
 .. list-table::
    :header-rows: 1
