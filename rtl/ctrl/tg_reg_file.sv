@@ -363,7 +363,7 @@ module tg_reg_file
         {tbl_untag_hi_q, tbl_untag_lo_q} <= 33'(lookup_ctrl_rsp.untag_map);
         tbl_port_q <= 6'(lookup_ctrl_rsp.port);
       end
-      if (lookup_ctrl_rsp.status == TBL_OK) begin
+      if ((lookup_ctrl_rsp.status == TBL_OK) || (lookup_ctrl_rsp.status == TBL_EXISTS)) begin
         tbl_index_q <= lookup_ctrl_rsp.index;
       end
     end else begin

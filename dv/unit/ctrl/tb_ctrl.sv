@@ -889,7 +889,8 @@ module tb_ctrl;
         read_expect(REG_TBL_VID, 32'(vid), "VID kept without an entry");
         read_expect(REG_TBL_KEY_LO, key[31:0], "key kept without an entry");
       end
-      read_expect(REG_TBL_INDEX, (rsp.status == TBL_OK) ? 32'(rsp.index) : 32'(index),
+      read_expect(REG_TBL_INDEX,
+                  (rsp.status inside {TBL_OK, TBL_EXISTS}) ? 32'(rsp.index) : 32'(index),
                   "response index");
     end
     // Busy from the lookup side blocks a command
