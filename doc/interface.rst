@@ -1293,7 +1293,8 @@ of the argument registers does not affect it.
      - unicast: VID, key, port, static. Multicast: VID, group, map.
      - ``TBL_OK`` and ``TBL_INDEX``. ``TBL_EXISTS`` and ``TBL_INDEX`` when the
        key was already present, in which case the entry takes the values
-       given. ``TBL_FULL`` when no place was found.
+       given. ``TBL_FULL`` when no place was found, with the table and the
+       argument registers unchanged and no entry moved.
    * - 2
      - ``TBL_OP_DELETE``
      - VID and key or group
