@@ -1315,7 +1315,8 @@ of the argument registers does not affect it.
    * - 6
      - ``TBL_OP_VLAN_READ``
      - VID
-     - ``TBL_OK`` with the member and untag maps
+     - ``TBL_OK`` with the member and untag maps, also of a VLAN without
+       members. Entry valid is set when the VLAN has a member.
    * - 7
      - ``TBL_OP_FLUSH_DYNAMIC``
      - unicast table

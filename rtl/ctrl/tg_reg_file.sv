@@ -362,6 +362,10 @@ module tg_reg_file
         {tbl_map_hi_q, tbl_map_lo_q} <= 33'(lookup_ctrl_rsp.map);
         {tbl_untag_hi_q, tbl_untag_lo_q} <= 33'(lookup_ctrl_rsp.untag_map);
         tbl_port_q <= 6'(lookup_ctrl_rsp.port);
+      end else if ((tbl_cmd_q.op == TBL_OP_VLAN_READ) && (lookup_ctrl_rsp.status == TBL_OK)) begin
+        // A VLAN without members is no valid entry, but its maps still read back
+        {tbl_map_hi_q, tbl_map_lo_q} <= 33'(lookup_ctrl_rsp.map);
+        {tbl_untag_hi_q, tbl_untag_lo_q} <= 33'(lookup_ctrl_rsp.untag_map);
       end
       if ((lookup_ctrl_rsp.status == TBL_OK) || (lookup_ctrl_rsp.status == TBL_EXISTS)) begin
         tbl_index_q <= lookup_ctrl_rsp.index;

@@ -809,7 +809,7 @@ module tb_ctrl;
   task automatic test_table_commands();
     logic [31:0] data;
     logic [ 1:0] resp;
-    for (int round = 0; round < 20; round++) begin
+    for (int round = 0; round < 200; round++) begin
       logic [11:0] vid;
       logic [47:0] key;
       logic [32:0] map;
@@ -888,6 +888,12 @@ module tb_ctrl;
       end else begin
         read_expect(REG_TBL_VID, 32'(vid), "VID kept without an entry");
         read_expect(REG_TBL_KEY_LO, key[31:0], "key kept without an entry");
+        if (op == 4'(TBL_OP_VLAN_READ) && rsp.status == TBL_OK) begin
+          read_expect(REG_TBL_MAP_LO, 32'(rsp.map), "maps of a VLAN without members");
+          read_expect(REG_TBL_UNTAG_LO, 32'(rsp.untag_map), "untag map of a VLAN without members");
+        end else begin
+          read_expect(REG_TBL_MAP_LO, map[31:0], "map kept without an entry");
+        end
       end
       read_expect(REG_TBL_INDEX,
                   (rsp.status inside {TBL_OK, TBL_EXISTS}) ? 32'(rsp.index) : 32'(index),
