@@ -12,22 +12,30 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-# Task, proof file and the property it proves
+# Task, proof file, what it shows, and whether it must hold or must fail.
+# A reach task keeps one assertion that names a case, and its failure within
+# the depth shows that the case happens there.
 PROPERTIES = (
     ("pages", "dv/formal/tg_switch.sby",
-     "every page returns to the free list exactly once and none leaks"),
+     "every page returns to the free list exactly once and none leaks", "hold"),
     ("exclusive", "dv/formal/tg_switch.sby",
-     "no egress takes two sources in a cycle"),
+     "no egress takes two sources in a cycle", "hold"),
     ("whole", "dv/formal/tg_switch.sby",
-     "every granted frame leaves whole"),
+     "every granted frame leaves whole", "hold"),
     ("order", "dv/formal/tg_switch.sby",
-     "order holds per ingress, egress and class"),
+     "order holds per ingress, egress and class", "hold"),
     ("underrun", "dv/formal/tg_switch.sby",
-     "a cut-through frame never underruns its egress"),
-    ("reach", "dv/formal/tg_switch.sby",
-     "every cover point of the harness is reached, so no check above is vacuous"),
+     "a cut-through frame never underruns its egress", "hold"),
     ("round", "dv/formal/tg_arbiter.sby",
-     "a queue head is granted within the specification's bound of rounds"),
+     "a queue head is granted within the specification's bound of rounds", "hold"),
+    ("reach_stored", "dv/formal/tg_switch.sby",
+     "a copy read from the buffer reaches an egress", "reach"),
+    ("reach_second", "dv/formal/tg_switch.sby",
+     "a second frame of one ingress and class reaches an egress", "reach"),
+    ("reach_cut_end", "dv/formal/tg_switch.sby",
+     "a cut-through copy leaves to its end", "reach"),
+    ("reach_quiet", "dv/formal/tg_switch.sby",
+     "an ingress goes quiet after using pages", "reach"),
 )
 
 
@@ -102,9 +110,6 @@ def run_task(task, sby_file, build, timeout):
             match = re.search(r"failed assertion (\S+) .* step (\d+)", line)
             if match:
                 detail = f"{match.group(1).split('.')[-1]} at step {match.group(2)}"
-            match = re.search(r"[Uu]nreached cover statement at (\S+)", line)
-            if match:
-                detail = f"cover not reached at {match.group(1)}"
             # Without a replayed trace only the miter output is named, so it
             # is looked up in the witness map of the model
             match = re.search(r"Output (\d+) of miter .* asserted in frame (\d+)", line)
@@ -143,21 +148,28 @@ def main():
                 continue
             futures[entry] = pool.submit(run_task, entry[0], entry[1], args.build, args.timeout)
 
-    proved = bounded = covered = failed = 0
+    proved = bounded = reached = failed = 0
     for entry in chosen:
-        task, sby_file, text = entry
+        task, sby_file, text, kind = entry
         if entry not in futures:
             print(f"formal/{task}: failed (no model): {text}")
             failed += 1
             continue
         status, detail, log = futures[entry].result()
         mode, depth = task_options(sby_file, task)
-        if status == "pass" and mode == "prove":
+        if kind == "reach":
+            if status == "fail":
+                result = "reached" + (f" ({detail})" if detail else "")
+                reached += 1
+            elif status == "pass":
+                result = f"failed (not reached within depth {depth})"
+                failed += 1
+            else:
+                result = f"failed ({status})"
+                failed += 1
+        elif status == "pass" and mode == "prove":
             result = "proved"
             proved += 1
-        elif status == "pass" and mode == "cover":
-            result = f"covered within depth {depth}"
-            covered += 1
         elif status == "pass" and mode == "bmc" and depth:
             result = f"bounded to depth {depth}"
             bounded += 1
@@ -169,8 +181,8 @@ def main():
             failed += 1
         print(f"formal/{task}: {result}: {text} (log {os.path.relpath(log, ROOT)})")
 
-    print(f"formal: {proved} proved, {bounded} bounded, {covered} covered, {failed} failed")
-    return 0 if failed == 0 and proved + bounded + covered == len(chosen) else 1
+    print(f"formal: {proved} proved, {bounded} bounded, {reached} reached, {failed} failed")
+    return 0 if failed == 0 and proved + bounded + reached == len(chosen) else 1
 
 
 if __name__ == "__main__":

@@ -110,6 +110,8 @@ module tg_formal_pages
       pages_counted : assert (!fl_init_done || fl_count + owned_count == PAGE_CNT_W'(PAGES));
       pages_none_leak :
       assert (quiet_q != QUIET_W'(QUIET_CYCLES) || fl_count == PAGE_CNT_W'(PAGES));
+      // An ingress that went quiet after using pages, for the reach task
+      reach_quiet_after_use : assert (!(used_q && quiet_q == QUIET_W'(QUIET_CYCLES)));
     end
   end
 

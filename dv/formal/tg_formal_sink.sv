@@ -133,10 +133,11 @@ module tg_formal_sink
     end
   end
 
+  // A cut-through copy that ends, for the reach task of the proofs
   always_comb begin
     if (rst_n) begin
-      cover_cut_through_end :
-      cover (in_frame_q && frame_cut_q && strobe && fifo_head_valid && fifo_head.beat.eop);
+      reach_cut_through_end :
+      assert (!(in_frame_q && frame_cut_q && strobe && fifo_head_valid && fifo_head.beat.eop));
     end
   end
 

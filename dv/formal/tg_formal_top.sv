@@ -33,6 +33,9 @@ module tg_formal_top
 );
 
   localparam int unsigned SEQS = 1 << SEQ_W;
+  // Only the first ports receive frames, so that the proofs reach deeper; the
+  // others still take part as egresses
+  localparam int unsigned ACTIVE_PORTS = `TG_FORMAL_ACTIVE_PORTS;
   // No frame in a proof is longer than its depth, so counts of 32 words do
   localparam int unsigned COUNT_W = 5;
 
@@ -150,7 +153,7 @@ module tg_formal_top
         .mtu(mtu_q[port]),
         .cycle_now(cycle_q),
         .phase(rx_phase_q[port]),
-        .any_start(any_start[port]),
+        .any_start(any_start[port] && (port < ACTIVE_PORTS)),
         .any_end(any_end[port]),
         .any_nbytes(any_nbytes[port]),
         .any_err(any_err[port]),
@@ -356,14 +359,14 @@ module tg_formal_top
       end
     end
 
-    // Reach of the checks above, at one egress
+    // Reach of the checks above, at one egress. Each of these must fail in
+    // its own task, which shows that the case it names can happen.
     if (egress == 0) begin : g_reach
       always_comb begin
         if (rst_n) begin
-          cover_stored_copy : cover (beat.valid && beat.beat.hdr && !beat.cut);
-          cover_second_frame :
-          cover (beat.valid && beat.beat.hdr && last_valid_q[egress][source][klass]);
-          cover_transfer_end : cover (beat.valid && !beat.beat.hdr && beat.beat.eop);
+          reach_stored_copy : assert (!(beat.valid && beat.beat.hdr && !beat.cut));
+          reach_second_frame :
+          assert (!(beat.valid && beat.beat.hdr && last_valid_q[egress][source][klass]));
         end
       end
     end

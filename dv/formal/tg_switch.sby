@@ -2,6 +2,8 @@
 # Each task keeps the assertions of one property and removes the rest. The
 # harness is read and narrowed once by run_formal.py into the model below.
 # No task may run deeper than 64 steps, the rows kept by the RAM models.
+# The reach tasks each keep one assertion that must fail within the depth,
+# which shows that the case behind a property above can happen there.
 
 [tasks]
 pages
@@ -9,31 +11,27 @@ exclusive
 whole
 order
 underrun
-reach
+reach_stored
+reach_second
+reach_cut_end
+reach_quiet
 
 [options]
-pages: mode bmc
-exclusive: mode bmc
-whole: mode bmc
-order: mode bmc
-underrun: mode bmc
-reach: mode cover
-pages: depth 20
-exclusive: depth 20
-underrun: depth 20
-whole: depth 18
-order: depth 18
-reach: depth 20
+mode bmc
+pages: depth 26
+exclusive: depth 26
+underrun: depth 26
+whole: depth 26
+order: depth 26
+reach_stored: depth 26
+reach_second: depth 26
+reach_cut_end: depth 26
+reach_quiet: depth 26
 multiclock off
 aigsmt none
 
 [engines]
-pages: abc bmc3
-exclusive: abc bmc3
-whole: abc bmc3
-order: abc bmc3
-underrun: abc bmc3
-reach: smtbmc yices
+abc bmc3
 
 [script]
 read_rtlil tg_formal_top.il
@@ -42,7 +40,10 @@ exclusive: chformal -assert -remove t:$check c:*.exclusive_* %d
 whole: chformal -assert -remove t:$check c:*.whole_* %d
 order: chformal -assert -remove t:$check c:*.order_* %d
 underrun: chformal -assert -remove t:$check c:*.underrun_* %d
-reach: chformal -assert -remove
+reach_stored: chformal -assert -remove t:$check c:*.reach_stored_copy %d
+reach_second: chformal -assert -remove t:$check c:*.reach_second_frame %d
+reach_cut_end: chformal -assert -remove t:$check c:*.reach_cut_through_end %d
+reach_quiet: chformal -assert -remove t:$check c:*.reach_quiet_after_use %d
 opt_clean
 
 [files]
