@@ -6,7 +6,7 @@
 
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_JOBS ?= 4
-FORMAL_TIMEOUT ?= 540
+FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal
 formal:

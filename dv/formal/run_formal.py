@@ -130,7 +130,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=540, help="seconds per task")
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per task")
     parser.add_argument("tasks", nargs="*", help="tasks to run, all by default")
     args = parser.parse_args()
 

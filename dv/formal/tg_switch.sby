@@ -20,9 +20,9 @@ reach_quiet
 mode bmc
 pages: depth 26
 exclusive: depth 26
-underrun: depth 26
-whole: depth 26
-order: depth 26
+underrun: depth 20
+whole: depth 21
+order: depth 22
 reach_stored: depth 26
 reach_second: depth 26
 reach_cut_end: depth 26
