@@ -459,12 +459,6 @@ first cycle.
 Verification
 ------------
 
-The proofs run on the 4-port build with 8 pages per port. They show that every
-page returns to the free list exactly once, that no egress takes two sources
-in a cycle and every granted frame leaves whole, that a queue head is granted
-within a stated number of rounds, that order holds per ingress, egress and
-class, and that a cut-through frame never underruns its egress.
-
 The top-level testbench drives PCS models whose strobes come from one pattern
 generator per speed, plus models of the CPU stream and the register bus. A
 transaction-level model in Python, fed with frames built by scapy, gives each
@@ -472,3 +466,253 @@ egress frame's bytes and, where the interface specification fixes it, its
 departure cycle. Egress captures are checked with tshark and every FCS with
 zlib's CRC-32. The units that are hardest to reach from the top have their own
 testbenches under ``dv/unit``. The make targets are described in the README.
+
+Proofs
+~~~~~~
+
+The proofs run on the 4-port build with 8 pages per port (``make formal``, with
+SymbiYosys). The harness ``dv/formal/tg_formal_top.sv`` holds the buffer
+managers of the four line ports, the arbiter, the crossbar and the four egress
+FIFOs, all as they are in ``rtl/``. Around them sit a source per ingress, which
+plays the receive stream and the forwarding result from free inputs, and a sink
+per egress, which drains the egress FIFO the way the editor and framer do. The
+source writes a 4-bit sequence number into the low data bits of every beat of a
+frame, so that the checks at the crossbar outputs can tell each copy's frame.
+
+Each property is written twice. The harness form is a set of immediate
+assertions with the ghost state it needs, because the proof flow reads no
+temporal operator. The concurrent form sits in a checker in ``rtl/chk``,
+listed in ``rtl/tg_chk.f``, and runs wherever that list is read. Today these
+are lint and the unit tests of the buffer manager and the framer, as the
+top-level testbench reads no checker. In simulation a frame is told apart by
+the free-running stamp in its header beat instead of a sequence number in its
+data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 20 28
+
+   * - property
+     - harness assertions
+     - proof
+     - checker in simulation
+   * - every page returns to the free list exactly once and none leaks
+     - ``pages_*`` (``tg_formal_pages``, bound in each buffer manager)
+     - bounded, depth 26
+     - ``tg_page_life_chk``
+   * - no egress takes two sources in a cycle
+     - ``exclusive_*``
+     - bounded, depth 26
+     - ``tg_transfer_chk`` (``a_one_grant_per_egress``,
+       ``a_grant_free_egress``)
+   * - every granted frame leaves whole
+     - ``whole_*``
+     - bounded, depth 21
+     - ``tg_transfer_chk`` (``a_header_starts_transfer`` to
+       ``a_transfer_ends``)
+   * - order holds per ingress, egress and class
+     - ``order_per_class``
+     - bounded, depth 22
+     - ``tg_transfer_chk`` (``a_order_per_class``)
+   * - a cut-through frame never underruns its egress
+     - ``underrun_cut_through``
+     - bounded, depth 20
+     - ``tg_underrun_chk``
+   * - a queue head is granted within the bound of rounds in the interface
+       specification
+     - ``round_*`` (``tg_formal_rounds``, bound in the arbiter)
+     - bounded, depth 32 (arbiter alone)
+     - ``tg_arbiter_chk`` (``a_round_bound``, ``a_egress_bound``)
+
+A page is owned from the pop that takes it off the free list to the push that
+returns it. A pop must find the page free and a push must find it owned, so a
+page can neither be handed out twice nor returned twice, and the free count
+plus the owned pages always make 8. An ingress is quiet when no frame is being
+received or waits for its decision, it holds no stream and requests nothing. A
+leak is an owned page after 8 quiet cycles in the harness. The simulations wait
+4 x PAGES + 16 quiet cycles instead, because a soft reset or a disabled egress
+flushes the queues one head at a time without a request, which the harness
+never does.
+
+An egress is owned from its grant until the owning stream is released. A grant
+of an owned egress, or two grants of one egress in a cycle, fails. At each
+egress a transfer must start with a header beat, and every later beat must come
+from the same ingress and frame until an end beat, after exactly as many data
+words as the ingress received. Order is checked at each header beat. The
+frame's sequence number must be newer than that of the last frame of the same
+ingress and class at that egress.
+
+The sink launches a fast-path copy at the first strobe at or after its SOF
+cycle plus L_launch, as the framer does, and any other copy once its end or
+the prefill is in the FIFO. It then takes the header at the launch strobe and a
+word at each later strobe. A strobe that finds the FIFO empty inside a copy
+launched before its end is an underrun. In simulation the same property is the
+framer's: inside a frame, every strobe must find a word loaded.
+
+The round bound is checked on the arbiter alone, in ``tg_formal_arb_top.sv``,
+against the reservation that the arbiter keeps per ingress. A copy waits from
+the first cycle its request is seen until its normal grant, or until the
+request drops. While it waits its ingress starts at most 2 x 4 reservations,
+and once the copy holds the reservation with a stream and budget ready, its
+egress is granted to other ingresses at most 4 times. A grant leaves its
+register a cycle after the decision, so a grant counts when the copy was held
+in the cycle before.
+
+Abstractions
+^^^^^^^^^^^^
+
+Every abstraction of the harness is listed here. Anything not named is the
+design as it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - part
+     - abstraction
+   * - receive stream
+     - A frame is a header beat and 1 to MTU / 16 data beats, each data beat
+       on a cycle of the ingress valid pattern. A header follows at least one
+       pattern cycle after the previous frame's end. The byte count, error flag
+       and start of the next frame are chosen freely. A frame under 64 bytes carries
+       the error flag, as the receive MAC marks runts. The header comes 1 to 3
+       cycles after the SOF cycle it carries and the first data word by cycle 5.
+   * - lookup result
+     - The first result of a frame comes 7 or 8 cycles after its SOF and after
+       its first data word, as the top-level runs show. At 25G it is final. At
+       10G it is the early decision unless the frame has been parsed, and the
+       final one comes 2 or 3 cycles after the parser is done, at the third
+       data word or the end. Port maps, class, drop and the other
+       fields are free, except that the class of the two results agrees, the
+       map never names the ingress itself or the CPU port, and a dropped frame
+       has an empty map.
+   * - PCS strobe patterns
+     - Each port runs the pattern of the testbench's PCS models, 8 valid
+       cycles in 33 at 10G and 20 in 33 at 25G, from a free phase. Receive and
+       transmit phases are free and independent.
+   * - settings
+     - Speed, cut-through mode and MTU (64 to 9,216) of each port and
+       ``CUT_WORDS`` (1 or more) are free at reset and then held. Every port is
+       enabled and out of soft reset.
+   * - active ingresses
+     - Only ports 0 and 1 receive frames (``TG_FORMAL_ACTIVE_PORTS``), so that
+       the proofs reach the depth at which stored copies and second frames
+       arrive. Ports 2 and 3 take part as egresses only. Two sources are
+       enough for every property, because each compares the copies of one
+       ingress, or two ingresses meeting at one egress.
+   * - CPU port
+     - The CPU ingress sends nothing, and the CPU egress is disabled, so no
+       copy goes to it.
+   * - editor and framer
+     - Replaced by the sink above, which takes one word a strobe and no
+       header or trailer bytes.
+   * - frame data
+     - Only the 4 low data bits of a word are kept, in the sequence number,
+       and every other data bit is written as zero. The RAM models in
+       ``dv/formal/ram`` store the sideband and those 4 bits and read zero for
+       the rest, which is exactly what the buffer and egress FIFO RAMs would
+       return, because no property reads a word that was not written.
+   * - RAM depth
+     - A RAM deeper than 64 rows (the egress FIFO's) keeps 64 rows, addressed
+       modulo 64. This is exact in every proof up to 64 cycles deep, because
+       no more than 64 words can be written in that time.
+   * - arbiter harness
+     - Requests, fast requests, releases, egress idle and CPU room are free,
+       except that a stream is released no sooner than two cycles after its
+       grant and a granted request stays low for two cycles, which is how
+       soon a buffer manager's head can leave and return.
+
+Depth and reach
+^^^^^^^^^^^^^^^
+
+Every proof is a bounded one, run with ABC's ``bmc3``. An attempt at an
+unbounded proof of the round bound with ``pdr`` had not closed after twelve
+minutes, and induction on the whole harness is out of reach at this size.
+Reset takes the first two cycles and the free-list sweep eight more. A copy on
+the fast path reaches its egress FIFO about ten cycles after its header, and a
+stored one, which waits for admission after the sweep, its final decision, the
+arbiter's three stages and the read, some 24 cycles after reset. The reach
+tasks below find the first copy read from the buffer at step 24, a second
+frame of one ingress and class at one egress at step 20, and an ingress quiet
+after using pages at step 23. Pages and exclusive ownership run to 26 steps,
+past all three. Order runs to 22, past the second frame. The whole-frame check
+runs to 21 and the underrun check to 20, the most that fitted the time limit
+on a loaded machine, so they see fast-path and cut-through copies but no copy
+read from the buffer. None of the proofs hold a long frame, a full buffer or a long
+queue, which are left to the simulations. For the round bound, 32 cycles hold
+more than the 2 x 4 reservations of one ingress that the bound allows.
+
+A bounded proof says little if its cases never happen within the depth. Four
+reach tasks each keep one assertion that states the opposite of a case, and
+pass only when it fails within the depth:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - task
+     - case
+   * - ``reach_stored``
+     - a copy read from the buffer reaches an egress
+   * - ``reach_second``
+     - a second frame of one ingress and class reaches an egress that has
+       seen the first, so the order check compares two frames
+   * - ``reach_cut_end``
+     - a cut-through copy leaves to its end beat
+   * - ``reach_quiet``
+     - an ingress that has used pages goes quiet for 8 cycles, so the leak
+       check applies
+
+Results
+^^^^^^^
+
+These are the results of one run of ``make formal`` on this tree, on a shared
+machine with a load of 40 to 50, where the run took 32 minutes and the
+preparation of each task up to seven minutes instead of about one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - task
+     - result
+     - note
+   * - ``pages``
+     - bounded to depth 26, no failure
+     -
+   * - ``exclusive``
+     - bounded to depth 26, no failure
+     -
+   * - ``whole``
+     - counted as failed, time-out
+     - the task's own log ends with a pass at depth 21, seconds after the
+       25-minute limit of that run. No copy read from the buffer is within
+       the depth.
+   * - ``order``
+     - bounded to depth 22, no failure
+     -
+   * - ``underrun``
+     - bounded to depth 20, no failure
+     -
+   * - ``round``
+     - fails to elaborate
+     - the arbiter on this tree has no reservation, so the bound's signals do
+       not exist here
+   * - ``reach_stored``
+     - reached at step 24
+     -
+   * - ``reach_second``
+     - reached at step 20
+     -
+   * - ``reach_cut_end``
+     - reached at step 14
+     -
+   * - ``reach_quiet``
+     - reached at step 23
+     -
+
+The round bound was also run against the arbiter with the reservation, as it
+stood in development. The egress part failed at step 30: a reserved copy of
+the CPU ingress saw its egress granted to others five times, the first of them
+on the fast path while its normal request was asserted. The property stays as
+written and the failure is open.
