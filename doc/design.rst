@@ -550,13 +550,12 @@ launched before its end is an underrun. In simulation the same property is the
 framer's: inside a frame, every strobe must find a word loaded.
 
 The round bound is checked on the arbiter alone, in ``tg_formal_arb_top.sv``,
-against the reservation that the arbiter keeps per ingress. A copy waits from
-the first cycle its request is seen until its normal grant, or until the
-request drops. While it waits its ingress starts at most 2 x 4 reservations,
-and once the copy holds the reservation with a stream and budget ready, its
-egress is granted to other ingresses at most 4 times. A grant leaves its
-register a cycle after the decision, so a grant counts when the copy was held
-in the cycle before.
+against the watch and reservation that the arbiter keeps per ingress. A copy
+waits from the cycle after the arbiter first sees its request, with both ports
+enabled, until its normal grant, or until the request drops. While it waits its
+ingress starts at most 2 x 4 watches (rounds), and from the first cycle its
+reservation is ready until its grant, its egress is granted to other ingresses
+at most 5 times, the fast path included.
 
 Abstractions
 ^^^^^^^^^^^^
@@ -639,8 +638,9 @@ past all three. Order runs to 22, past the second frame. The whole-frame check
 runs to 21 and the underrun check to 20, the most that fitted the time limit
 on a loaded machine, so they see fast-path and cut-through copies but no copy
 read from the buffer. None of the proofs hold a long frame, a full buffer or a long
-queue, which are left to the simulations. For the round bound, 32 cycles hold
-more than the 2 x 4 reservations of one ingress that the bound allows.
+queue, which are left to the simulations. The round bound runs to 32 cycles. No
+reach task shows that 2 x 4 watches of one ingress fit in them, so that check
+may stop short of the bound.
 
 A bounded proof says little if its cases never happen within the depth. Four
 reach tasks each keep one assertion that states the opposite of a case, and

@@ -1,6 +1,6 @@
 # Round bound of the arbiter alone on the 4-port build. A proof by
-# induction did not close in ten minutes, so the bound is checked to a depth
-# that holds more than 2 x 4 reservations of one ingress.
+# induction did not close in ten minutes, so the bound is checked to a fixed
+# depth, which is not shown to hold all the rounds that the bound allows.
 
 [tasks]
 round
