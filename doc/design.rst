@@ -712,7 +712,7 @@ preparation of each task up to seven minutes instead of about one.
      -
 
 The round bound was also run against the arbiter with the reservation, as it
-stood in development. The egress part failed at step 30: a reserved copy of
-the CPU ingress saw its egress granted to others five times, the first of them
-on the fast path while its normal request was asserted. The property stays as
-written and the failure is open.
+stood in development. Under its first definition the egress part failed at
+step 30, with a reserved copy of the CPU ingress passed five times. Under the
+revised definition described above no failure was found up to step 25 before
+the run reached its time limit, so that check is not complete.
