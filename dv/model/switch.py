@@ -1,6 +1,7 @@
 """Transaction-level model of the switch: settings, tables, forwarding and egress copies."""
 
 import math
+from copy import copy as shallow_copy
 
 from . import ethernet as eth
 from . import registers as reg
@@ -140,6 +141,15 @@ class Switch:
         self.table_status = []
         self.table_result = None
         self.table_entry = None
+
+    @property
+    def unicast(self):
+        """Unicast entries by (VID, MAC) as copies, so that a saved set can be put back."""
+        return {key: shallow_copy(entry) for key, entry in self.learning.entries.items()}
+
+    @unicast.setter
+    def unicast(self, entries):
+        self.learning.entries = {key: shallow_copy(entry) for key, entry in entries.items()}
 
     @property
     def device_id(self):
