@@ -1,5 +1,7 @@
 """Replays a run's stimulus through the switch model in cycle order."""
 
+import bisect
+
 from . import registers as reg
 from .learning import EVENT_FULL, EVENT_LEARNED, Ambiguous, decode_event
 from .switch import NEAR_REQUEST, Switch
@@ -128,8 +130,9 @@ class Expected:
 
     def table_result(self, cycle):
         """Expected status and entry of the last table command completed before a cycle."""
-        earlier = [result for done, *result in self.table_results if done < cycle]
-        return earlier[-1] if earlier else (None, None)
+        # Commands complete in cycle order, so the last one before the cycle is found by bisection
+        index = bisect.bisect_left(self.table_results, (cycle,), key=lambda item: item[:1])
+        return tuple(self.table_results[index - 1][1:]) if index else (None, None)
 
     def table_status_read(self, cycle):
         status, static = self.table_result(cycle)
