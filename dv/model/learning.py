@@ -139,7 +139,10 @@ class Learning:
             moved = Entry(port, False, end, old_port=entry.port)
             self.entries[key] = moved
         else:
-            entry.last = end
+            # A new entry rather than a change in place, so saved tables stay as they were
+            refreshed = Entry(entry.port, False, entry.since, entry.old_port)
+            refreshed.last = end
+            self.entries[key] = refreshed
 
     def finish(self, cycle):
         """Aged events of entries idle long enough by the end of the run."""

@@ -1,7 +1,6 @@
 """Transaction-level model of the switch: settings, tables, forwarding and egress copies."""
 
 import math
-from copy import copy as shallow_copy
 
 from . import ethernet as eth
 from . import registers as reg
@@ -144,12 +143,13 @@ class Switch:
 
     @property
     def unicast(self):
-        """Unicast entries by (VID, MAC) as copies, so that a saved set can be put back."""
-        return {key: shallow_copy(entry) for key, entry in self.learning.entries.items()}
+        """Unicast entries by (VID, MAC). Entries are never changed in place, so a saved
+        copy of this dict can be put back."""
+        return dict(self.learning.entries)
 
     @unicast.setter
     def unicast(self, entries):
-        self.learning.entries = {key: shallow_copy(entry) for key, entry in entries.items()}
+        self.learning.entries = dict(entries)
 
     @property
     def device_id(self):
