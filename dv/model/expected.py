@@ -1,5 +1,6 @@
 """Replays a run's stimulus through the switch model in cycle order."""
 
+import bisect
 import copy as copying
 
 from . import registers as reg
@@ -234,8 +235,9 @@ class Expected:
 
     def table_result(self, cycle):
         """Expected status and entry of the last table command completed before a cycle."""
-        earlier = [result for done, *result in self.table_results if done < cycle]
-        return earlier[-1] if earlier else (None, None)
+        # Commands complete in cycle order, so the last one before the cycle is found by bisection
+        index = bisect.bisect_left(self.table_results, (cycle,), key=lambda item: item[:1])
+        return tuple(self.table_results[index - 1][1:]) if index else (None, None)
 
     def table_status_read(self, cycle):
         status, static = self.table_result(cycle)

@@ -161,6 +161,16 @@ class Switch:
         self.table_entry = None
 
     @property
+    def unicast(self):
+        """Unicast entries by (VID, MAC). Entries are never changed in place, so a saved
+        copy of this dict can be put back."""
+        return dict(self.learning.entries)
+
+    @unicast.setter
+    def unicast(self, entries):
+        self.learning.entries = dict(entries)
+
+    @property
     def device_id(self):
         return self.globals[reg.DEVICE_ID] & 0xFF
 
