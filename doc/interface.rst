@@ -1134,7 +1134,9 @@ decision, admission or departure comes after the write.
 
 Cut-through from the buffer is allowed when the ingress is in cut-through mode,
 the egress is not faster than the ingress, and the egress is not the CPU.
-Otherwise the copy waits until the frame is received whole and good.
+Otherwise the copy waits until the frame is received whole and good. An
+ingress in store-and-forward mode takes no fast path either, so every copy of
+its frames leaves from the buffer once the frame is whole.
 
 Tables
 ------

@@ -91,6 +91,7 @@ module tg_ibm_writer
   logic current_eop_seen_q;
   logic current_truncated_q;
   tg_speed_e current_speed_q;
+  logic current_cut_through_q;
   logic [CYCLE_W-1:0] current_sof_cycle_q;
   logic [WORD_CNT_W-1:0] current_mtu_words_q;
   logic current_sof_committed_q;
@@ -180,8 +181,9 @@ module tg_ibm_writer
   assign speed_match_map = (current_speed_q == SPEED_25G) ? egress_fast_map : ~egress_fast_map;
   assign class_busy_map = fwd.mc_class ? mc_queue_mc_map : (voq_busy_map | mc_queue_uc_map);
   assign fast_map = fwd.port_map & ~CPU_BIT & speed_match_map & egress_enable_map & ~class_busy_map;
-  assign fast_ok = !IS_CPU && fwd_first && !fwd.drop && bypass_collecting && stream_free &&
-      !in_reset && (fast_map != '0);
+  // The bypass is cut-through, so a store-and-forward ingress never asks for it
+  assign fast_ok = !IS_CPU && current_cut_through_q && fwd_first && !fwd.drop &&
+      bypass_collecting && stream_free && !in_reset && (fast_map != '0);
 
   always_comb begin
     ibm_arb_fast_req = '0;
@@ -323,6 +325,7 @@ module tg_ibm_writer
       current_eop_seen_q <= 1'b0;
       current_truncated_q <= 1'b0;
       current_speed_q <= SPEED_10G;
+      current_cut_through_q <= 1'b0;
       current_sof_cycle_q <= '0;
       current_mtu_words_q <= '0;
       current_sof_committed_q <= 1'b0;
@@ -395,6 +398,7 @@ module tg_ibm_writer
         current_eop_seen_q <= 1'b0;
         current_truncated_q <= 1'b0;
         current_speed_q <= cfg.speed;
+        current_cut_through_q <= cfg.cut_through;
         current_sof_cycle_q <= rx_sof_cycle;
         current_mtu_words_q <= mtu_words;
         current_sof_committed_q <= 1'b0;

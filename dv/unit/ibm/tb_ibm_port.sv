@@ -667,6 +667,8 @@ module tb_ibm_port #(
             ibm_arb_fast_req.mc_class == fwd.mc_class,
           "fast request map");
       check(!in_reset, "fast request in reset");
+      check(decision_frame != null && decision_frame.cut_through,
+            "fast request from a store-and-forward ingress");
     end
 
     // Crossbar input
