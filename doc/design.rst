@@ -379,10 +379,9 @@ The product W k is a shift and an add, so no divide is needed, and the reader
 computes P in the cycle after the stream starts, from the frame facts in the
 RAM. A copy to the CPU gets P = W. P is never above ``EGRESS_PREFILL_WORDS``,
 what the egress FIFO can take. The worst case, 441 words, needs an egress FIFO
-of 455 words (P, the 8-word room margin and six cycles in flight), so 512. With
-the FIFO at 256 words and the limit at 224, a copy from a port whose MTU is
-above about 4,570 bytes (25G to 25G), 5,500 (25G to 10G) or 7,870 (10G to 25G)
-is not covered in that worst case.
+of 455 words (P, the 8-word room margin and six cycles in flight). The FIFO
+holds 512 words and the limit is 448, so every MTU up to 9,216 bytes is
+covered.
 
 The rule rests on the read budget. If the budget lets more streams share an
 ingress, k has to be worked out again.

@@ -297,7 +297,9 @@ A frame counts one reason only, the first of code error, oversize, runt and
 FCS that applies. A /S/ inside a frame ends that frame with a code error and
 starts a new one. A bad frame is never sent from the buffer after its end.
 Copies that are already on the wire when the verdict comes are stomped (see
-`Transmit`_), and every other copy is dropped.
+`Transmit`_), and every other copy is dropped. A copy granted on the fast path
+counts as on the wire even when the verdict comes before its /S/, so it leaves
+whole and stomped.
 
 Transmit
 ~~~~~~~~
@@ -362,7 +364,7 @@ of its ingress port as taken at the frame's SOF and from the two port speeds,
 with no regard to the frame's own length::
 
   W = (MTU + 31) >> 4
-  P = min(W, ((W * k + 15) >> 4) + 8, 224)
+  P = min(W, ((W * k + 15) >> 4) + 8, 448)
 
 .. list-table::
    :header-rows: 1
@@ -374,15 +376,15 @@ with no regard to the frame's own length::
    * - 25G to 25G
      - 12
      - 80
-     - 224
+     - 441
    * - 25G to 10G
      - 10
      - 68
-     - 224
+     - 369
    * - 10G to 25G
      - 7
      - 50
-     - 224
+     - 261
    * - 10G to 10G
      - 1
      - 14
@@ -390,7 +392,7 @@ with no regard to the frame's own length::
    * - any to the CPU port
      - 16
      - 96
-     - 224
+     - 448
 
 A copy of a frame shorter than ``P`` words therefore leaves once it is whole in
 the FIFO. How soon the ``P`` words arrive depends on the other traffic of the
