@@ -297,7 +297,9 @@ A frame counts one reason only, the first of code error, oversize, runt and
 FCS that applies. A /S/ inside a frame ends that frame with a code error and
 starts a new one. A bad frame is never sent from the buffer after its end.
 Copies that are already on the wire when the verdict comes are stomped (see
-`Transmit`_), and every other copy is dropped.
+`Transmit`_), and every other copy is dropped. A copy granted on the fast path
+counts as on the wire even when the verdict comes before its /S/, so it leaves
+whole and stomped.
 
 Transmit
 ~~~~~~~~
@@ -392,7 +394,7 @@ of its ingress port as taken at the frame's SOF and from the two port speeds,
 with no regard to the frame's own length::
 
   W = (MTU + 31) >> 4
-  P = min(W, ((W * k + 15) >> 4) + 8, 224)
+  P = min(W, ((W * k + 15) >> 4) + 8, 448)
 
 .. list-table::
    :header-rows: 1
@@ -404,15 +406,15 @@ with no regard to the frame's own length::
    * - 25G to 25G
      - 12
      - 80
-     - 224
+     - 441
    * - 25G to 10G
      - 10
      - 68
-     - 224
+     - 369
    * - 10G to 25G
      - 7
      - 50
-     - 224
+     - 261
    * - 10G to 10G
      - 1
      - 14
@@ -420,7 +422,7 @@ with no regard to the frame's own length::
    * - any to the CPU port
      - 16
      - 96
-     - 224
+     - 448
 
 A copy of a frame shorter than ``P`` words therefore leaves once it is whole in
 the FIFO. How soon the ``P`` words arrive depends on the other traffic of the
@@ -1312,7 +1314,9 @@ decision, admission or departure comes after the write.
 
 Cut-through from the buffer is allowed when the ingress is in cut-through mode,
 the egress is not faster than the ingress, and the egress is not the CPU.
-Otherwise the copy waits until the frame is received whole and good.
+Otherwise the copy waits until the frame is received whole and good. An
+ingress in store-and-forward mode takes no fast path either, so every copy of
+its frames leaves from the buffer once the frame is whole.
 
 Tables
 ------
