@@ -61,6 +61,9 @@ package tg_pkg;
   localparam logic [RATE_W-1:0] READ_BUDGET = 4'd15;
   localparam logic [RATE_W-1:0] RATE_10G = 4'd4;
   localparam logic [RATE_W-1:0] RATE_25G = 4'd10;
+  // Cycles a watched queue head waits before the arbiter reserves for it,
+  // shorter in the 4-port build to keep the proofs of the bound short
+  localparam int unsigned RESERVE_AGE = (NUM_PORTS > 4) ? 128 : 8;
 
   // Tables
   localparam int unsigned VID_W = 12;

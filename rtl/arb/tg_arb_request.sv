@@ -1,9 +1,9 @@
 // Request stage of the arbiter. Each ingress's queue heads are masked by
 // what the ingress can take (a free stream and read budget) and registered.
-// When an ingress refuses a head for want of a stream or budget, it reserves
-// its next free stream and budget for one requesting copy, taken round-robin
-// over its copies a cycle later, until that copy is granted or drops its
-// request.
+// Every ingress also watches one of its requesting copies at a time, taken
+// round-robin, until it is granted or drops its request. A watched copy that
+// has waited RESERVE_AGE cycles gets the ingress's next free stream and
+// budget reserved for it.
 module tg_arb_request
   import tg_pkg::*;
 (
@@ -36,12 +36,14 @@ module tg_arb_request
     output logic [NUM_XPORTS-1:0] reserve_map_q  [NUM_XPORTS],
     output logic [NUM_XPORTS-1:0] reserve_fast,
     output logic [NUM_XPORTS-1:0] reserve_ok,
-    output logic [NUM_XPORTS-1:0] reserve_start
+    output logic [NUM_XPORTS-1:0] watch_valid_q,
+    output logic [NUM_XPORTS-1:0] watch_start
 );
 
   // Copies that can be reserved: unicast and multicast to each Ethernet egress
   localparam int unsigned SLOTS = 2 * NUM_PORTS;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned AGE_W = $clog2(RESERVE_AGE + 1);
   localparam logic [RATE_W:0] FAST_LIMIT = {1'b0, READ_BUDGET - RATE_25G};
   localparam logic [RATE_W:0] SLOW_LIMIT = {1'b0, READ_BUDGET - RATE_10G};
 
@@ -125,8 +127,8 @@ module tg_arb_request
     end
   end
 
-  // Reservation per ingress. The refusal and the requesting copies are
-  // registered first and the round-robin pick over them runs a cycle later.
+  // Watch and reservation per ingress. The requesting copies are registered
+  // first and the round-robin pick over them runs a cycle later.
   for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_ingress
     logic [NUM_PORTS-1:0] line_uc;
     logic [NUM_PORTS-1:0] line_mc;
@@ -136,19 +138,13 @@ module tg_arb_request
     logic [SLOT_W-1:0] slot_pick_index;
     logic [SLOT_W-1:0] slot_pointer_q;
     logic [NUM_XPORTS-1:0] pick_map;
-    logic refused;
-    logic refused_q;
+    logic [AGE_W-1:0] watch_age_q;
     logic granted;
     logic still_wanted;
-    logic reserve_end;
+    logic watch_end;
 
     assign line_uc = ibm_arb_req[i].uc_req[NUM_PORTS-1:0] & enable_map_q[NUM_PORTS-1:0];
     assign line_mc = ibm_arb_req[i].mc_req[NUM_PORTS-1:0] & enable_map_q[NUM_PORTS-1:0];
-
-    // A copy is refused when the ingress lacks a stream or budget for it
-    assign refused = enable_map_q[i] && !reserve_valid_q[i] &&
-        (((line_uc & ~uc_allow[i][NUM_PORTS-1:0]) != '0) ||
-         ((line_mc & ~mc_allow[i][NUM_PORTS-1:0]) != '0));
 
     always_comb begin
       for (int e = 0; e < NUM_PORTS; e++) begin
@@ -159,16 +155,13 @@ module tg_arb_request
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        refused_q <= 1'b0;
         slot_request_q <= '0;
       end else begin
-        refused_q <= refused;
         slot_request_q <= slot_request;
       end
     end
 
-    // An assignment made a cycle ago still shows as refused_q, and waits
-    assign reserve_start[i] = refused_q && !reserve_valid_q[i];
+    assign watch_start[i] = !watch_valid_q[i] && enable_map_q[i] && (slot_request_q != '0);
 
     tg_rr_pick #(
         .WIDTH(SLOTS)
@@ -186,29 +179,38 @@ module tg_arb_request
       end
     end
 
-    // Reserved copy granted, or no longer requested
+    // Watched copy granted, or no longer requested
     assign granted = arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast &&
         (arb_ibm_grant[i].mc == reserve_mc_q[i]) &&
         ((arb_ibm_grant[i].port_map & reserve_map_q[i]) != '0);
     assign still_wanted = enable_map_q[i] &&
         ((reserve_map_q[i] & enable_map_q &
           (reserve_mc_q[i] ? ibm_arb_req[i].mc_req : ibm_arb_req[i].uc_req)) != '0);
-    assign reserve_end = reserve_valid_q[i] && (granted || !still_wanted);
+    assign watch_end = watch_valid_q[i] && (granted || !still_wanted);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        watch_valid_q[i] <= 1'b0;
         reserve_valid_q[i] <= 1'b0;
         reserve_mc_q[i] <= 1'b0;
         reserve_map_q[i] <= '0;
+        watch_age_q <= '0;
         slot_pointer_q <= '0;
-      end else if (reserve_start[i]) begin
-        reserve_valid_q[i] <= 1'b1;
+      end else if (watch_start[i]) begin
+        watch_valid_q[i] <= 1'b1;
         reserve_mc_q[i] <= slot_pick_index[0];
         reserve_map_q[i] <= pick_map;
+        watch_age_q <= '0;
         slot_pointer_q <= (slot_pick_index == SLOT_W'(SLOTS - 1)) ? '0 : slot_pick_index + 1'b1;
-      end else if (reserve_end) begin
+      end else if (watch_end) begin
+        watch_valid_q[i]   <= 1'b0;
         reserve_valid_q[i] <= 1'b0;
         reserve_map_q[i]   <= '0;
+      end else if (watch_valid_q[i] && !reserve_valid_q[i]) begin
+        if (watch_age_q == AGE_W'(RESERVE_AGE - 1)) begin
+          reserve_valid_q[i] <= 1'b1;
+        end
+        watch_age_q <= watch_age_q + 1'b1;
       end
     end
   end

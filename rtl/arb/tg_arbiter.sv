@@ -1,7 +1,8 @@
 // Crossbar arbiter. The normal path is a pipeline of request masking, a
 // round-robin grant per egress and an accept per ingress (iSLIP with one
-// iteration), each in its own register stage, and an ingress that has to
-// refuse a copy reserves its next stream and budget for one copy in turn.
+// iteration), each in its own register stage. Each ingress watches one of
+// its copies in turn and reserves its next stream and budget for it once it
+// has waited long.
 // The fast path decides in the cycle of its request and wins any egress or
 // ingress the accept stage wants in that cycle. Releases only clear the busy
 // registers, and grants, launches and connections leave from registers.
@@ -66,7 +67,8 @@ module tg_arbiter
   logic [NUM_XPORTS-1:0] reserve_map_q[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] reserve_fast;
   logic [NUM_XPORTS-1:0] reserve_ok;
-  logic [NUM_XPORTS-1:0] reserve_start;
+  logic [NUM_XPORTS-1:0] watch_valid_q;
+  logic [NUM_XPORTS-1:0] watch_start;
   logic [NUM_XPORTS-1:0] reserve_ready;
 
   // Grant and accept stages
@@ -158,7 +160,8 @@ module tg_arbiter
       .reserve_map_q(reserve_map_q),
       .reserve_fast(reserve_fast),
       .reserve_ok(reserve_ok),
-      .reserve_start(reserve_start)
+      .watch_valid_q(watch_valid_q),
+      .watch_start(watch_start)
   );
 
   tg_arb_grant u_grant (

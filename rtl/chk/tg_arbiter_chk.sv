@@ -28,11 +28,10 @@ module tg_arbiter_chk
     input logic [NUM_XPORTS-1:0] commit_map[NUM_XPORTS],
     input logic [STREAMS-1:0] stream_busy_q[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] grant_q[NUM_XPORTS],
-    input logic [NUM_XPORTS-1:0] req_uc_q[NUM_XPORTS],
-    input logic [NUM_XPORTS-1:0] req_mc_q[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] reserve_valid_q,
     input logic [NUM_XPORTS-1:0] reserve_map_q[NUM_XPORTS],
-    input logic [NUM_XPORTS-1:0] reserve_start,
+    input logic [NUM_XPORTS-1:0] watch_valid_q,
+    input logic [NUM_XPORTS-1:0] watch_start,
     input logic [NUM_XPORTS-1:0] reserve_ready
 );
 
@@ -40,7 +39,7 @@ module tg_arbiter_chk
   localparam int unsigned ROUND_BOUND = 2 * NUM_PORTS;
   localparam int unsigned EGRESS_BOUND = NUM_XPORTS;
   localparam longint unsigned WAIT_BOUND = longint'(ROUND_BOUND) *
-      (longint'(STREAM_CYCLES_MAX) + longint'(NUM_XPORTS) *
+      (longint'(RESERVE_AGE) + longint'(STREAM_CYCLES_MAX) + longint'(NUM_XPORTS) *
        (longint'(STREAM_CYCLES_MAX) + longint'(NUM_XPORTS) * longint'(2 * NUM_XPORTS + 8)));
 
   localparam int unsigned ROUND_W = $clog2(ROUND_BOUND + 2);
@@ -72,10 +71,11 @@ module tg_arbiter_chk
   logic [NUM_PORTS-1:0] round_over[CLASSES][NUM_XPORTS];
   logic [NUM_PORTS-1:0] wait_over[CLASSES][NUM_XPORTS];
 
-  // Copies the request stage saw in the previous cycle and left unmasked
+  // Watch of one copy per ingress
   localparam logic [NUM_XPORTS-1:0] ETHERNET_MAP = ~(NUM_XPORTS'(1) << CPU_PORT);
-  logic [NUM_XPORTS-1:0] refusal_open_q;
-  logic [NUM_XPORTS-1:0] refused_seen;
+  localparam int unsigned WATCH_W = $clog2(RESERVE_AGE + 3);
+  logic [NUM_XPORTS-1:0] copy_seen_any;
+  logic [WATCH_W-1:0] watch_age_q[NUM_XPORTS];
 
   // Grants of the reserved egress to others, per ingress
   logic [NUM_XPORTS-1:0] reserve_phase_q;
@@ -137,9 +137,7 @@ module tg_arbiter_chk
           wait_over[c][i][e]  = longint'(wait_cycles_q[c][i][e]) > WAIT_BOUND;
         end
       end
-      refused_seen[i] = refusal_open_q[i] &&
-          (((copy_seen_q[0][i] & ~req_uc_q[i]) | (copy_seen_q[1][i] & ~req_mc_q[i])) &
-           ETHERNET_MAP) != '0;
+      copy_seen_any[i] = ((copy_seen_q[0][i] | copy_seen_q[1][i]) & ETHERNET_MAP) != '0;
       reserve_phase[i] = reserve_valid_q[i] && (reserve_phase_q[i] || reserve_ready[i]);
       reserve_passed[i] = reserve_phase[i] &&
           ((reserve_map_q[i] & egress_commit & ~commit_map[i]) != '0);
@@ -204,7 +202,7 @@ module tg_arbiter_chk
               rounds_q[c][i][e] <= '0;
               wait_cycles_q[c][i][e] <= '0;
             end else begin
-              if (reserve_start[i] && !round_over[c][i][e]) begin
+              if (watch_start[i] && !round_over[c][i][e]) begin
                 rounds_q[c][i][e] <= rounds_q[c][i][e] + 1'b1;
               end
               if (!wait_over[c][i][e]) begin
@@ -219,9 +217,17 @@ module tg_arbiter_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refusal_open_q <= '0;
+      for (int i = 0; i < NUM_XPORTS; i++) begin
+        watch_age_q[i] <= '0;
+      end
     end else begin
-      refusal_open_q <= enable_map_q & ~reserve_valid_q;
+      for (int i = 0; i < NUM_XPORTS; i++) begin
+        if (watch_start[i] || !watch_valid_q[i]) begin
+          watch_age_q[i] <= '0;
+        end else if (watch_age_q[i] <= WATCH_W'(RESERVE_AGE)) begin
+          watch_age_q[i] <= watch_age_q[i] + 1'b1;
+        end
+      end
     end
   end
 
@@ -286,18 +292,21 @@ module tg_arbiter_chk
         arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast &&
         arb_ibm_grant[i].port_map[CPU_PORT] |-> cpu_fit_q[2][i]);
 
-    // One reservation at a time, for one egress
-    a_reserve_one_egress :
-    assert property (@(posedge clk) disable iff (!rst_n) reserve_valid_q[i] |-> $onehot(
+    // One watched copy at a time, reserved once it has waited long enough
+    a_watch_one_egress :
+    assert property (@(posedge clk) disable iff (!rst_n) watch_valid_q[i] |-> $onehot(
         reserve_map_q[i]
     ) && !reserve_map_q[i][CPU_PORT]);
-    a_reserve_start_free :
-    assert property (@(posedge clk) disable iff (!rst_n) reserve_start[i] |-> !reserve_valid_q[i]);
-
-    // A copy left out for want of a stream or budget makes a reservation
-    a_refusal_reserves :
+    a_reserve_watched :
+    assert property (@(posedge clk) disable iff (!rst_n) reserve_valid_q[i] |-> watch_valid_q[i]);
+    a_watch_start_free :
+    assert property (@(posedge clk) disable iff (!rst_n) watch_start[i] |-> !watch_valid_q[i]);
+    a_watch_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        refused_seen[i] |-> reserve_start[i] || reserve_valid_q[i]);
+        copy_seen_any[i] && enable_map_q[i] && !watch_valid_q[i] |-> watch_start[i]);
+    a_watch_reserves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        watch_valid_q[i] && watch_age_q[i] > WATCH_W'(RESERVE_AGE) |-> reserve_valid_q[i]);
 
     // Round bound per copy, and the egress bound of a reserved copy
     for (genvar c = 0; c < CLASSES; c++) begin : g_class
@@ -356,10 +365,9 @@ bind tg_arbiter tg_arbiter_chk u_arbiter_chk (
     .commit_map(commit_map),
     .stream_busy_q(stream_busy_q),
     .grant_q(grant_q),
-    .req_uc_q(req_uc_q),
-    .req_mc_q(req_mc_q),
     .reserve_valid_q(reserve_valid_q),
     .reserve_map_q(reserve_map_q),
-    .reserve_start(reserve_start),
+    .watch_valid_q(watch_valid_q),
+    .watch_start(watch_start),
     .reserve_ready(reserve_ready)
 );

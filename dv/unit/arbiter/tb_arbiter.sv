@@ -116,7 +116,8 @@ module tb_arbiter;
   int r_egress[N];
   int r_pointer[N];
   int r_starts;
-  bit r_refused_q[N];
+  bit w_valid[N];
+  int w_age[N];
   bit r_candidate_q[N][2][N];
   bit copy_seen_q[2][N][N];
   bit h_req_uc[HIST][N][N];
@@ -354,8 +355,8 @@ module tb_arbiter;
       reserve_ok = reserve_fits && one_free;
       fast_needs_two[i] = reserve_fits;
 
-      if (dut.reserve_valid_q[i] != r_valid[i] ||
-          (r_valid[i] && (!dut.reserve_map_q[i][r_egress[i]] || dut.reserve_mc_q[i] != r_mc[i])))
+      if (dut.watch_valid_q[i] != w_valid[i] || dut.reserve_valid_q[i] != r_valid[i] ||
+          (w_valid[i] && (!dut.reserve_map_q[i][r_egress[i]] || dut.reserve_mc_q[i] != r_mc[i])))
         fail($sformatf("ingress %0d reservation differs from the model", i));
       h_r_valid[c][i] = r_valid[i];
       h_r_mc[c][i] = r_mc[i];
@@ -424,19 +425,16 @@ module tb_arbiter;
       end
     end
 
-    // Reservations for the next cycle. The refusal of this cycle is
-    // registered and the pick over its copies is made a cycle later.
+    // Watch and reservation for the next cycle. The watch picks from the
+    // copies requesting in the previous cycle.
     for (int i = 0; i < n_ports; i++) begin
-      bit refused;
-      refused = 1'b0;
-      if (mask_enable[i] && !r_valid[i]) begin
-        for (int e = 0; e < n_ports - 1; e++) begin
-          if (mask_enable[e] && pend_uc[i][e] && !h_uc_allow[c][i][e]) refused = 1'b1;
-          if (mask_enable[e] && pend_mc[i][e] && !h_mc_allow[c][i][e]) refused = 1'b1;
-        end
+      bit any_candidate;
+      any_candidate = 1'b0;
+      for (int e = 0; e < n_ports - 1; e++) begin
+        if (r_candidate_q[i][0][e] || r_candidate_q[i][1][e]) any_candidate = 1'b1;
       end
 
-      if (r_refused_q[i] && !r_valid[i]) begin
+      if (!w_valid[i] && mask_enable[i] && any_candidate) begin
         for (int k = 0; k < 2 * (n_ports - 1); k++) begin
           int slot;
           int e;
@@ -445,14 +443,14 @@ module tb_arbiter;
           e = slot / 2;
           mc = slot % 2;
           if (r_candidate_q[i][mc][e]) begin
-            r_valid[i] = 1'b1;
+            w_valid[i] = 1'b1;
+            w_age[i] = 0;
             r_mc[i] = mc;
             r_egress[i] = e;
             r_pointer[i] = (slot + 1) % (2 * (n_ports - 1));
             break;
           end
         end
-        if (!r_valid[i]) fail($sformatf("ingress %0d refused with no copy to reserve", i));
         r_starts++;
         for (int e = 0; e < n_ports - 1; e++) begin
           for (int k = 0; k < 2; k++) begin
@@ -464,17 +462,22 @@ module tb_arbiter;
             end
           end
         end
-      end else if (r_valid[i]) begin
+      end else if (w_valid[i]) begin
         bit granted;
         bit wanted;
         granted = arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast &&
             arb_ibm_grant[i].mc == r_mc[i] && arb_ibm_grant[i].port_map[r_egress[i]];
         wanted = mask_enable[i] && mask_enable[r_egress[i]] &&
             (r_mc[i] ? pend_mc[i][r_egress[i]] : pend_uc[i][r_egress[i]]);
-        if (granted || !wanted) r_valid[i] = 1'b0;
+        if (granted || !wanted) begin
+          w_valid[i] = 1'b0;
+          r_valid[i] = 1'b0;
+        end else if (!r_valid[i]) begin
+          if (w_age[i] == RESERVE_AGE - 1) r_valid[i] = 1'b1;
+          w_age[i]++;
+        end
       end
 
-      r_refused_q[i] = refused;
       for (int e = 0; e < n_ports - 1; e++) begin
         r_candidate_q[i][0][e] = mask_enable[e] && pend_uc[i][e];
         r_candidate_q[i][1][e] = mask_enable[e] && pend_mc[i][e];
@@ -790,7 +793,8 @@ module tb_arbiter;
       r_pointer[i] = 0;
       r_phase[i] = 1'b0;
       r_passes[i] = 0;
-      r_refused_q[i] = 1'b0;
+      w_valid[i] = 1'b0;
+      w_age[i] = 0;
       for (int e = 0; e < n_ports; e++) begin
         r_candidate_q[i][0][e] = 1'b0;
         r_candidate_q[i][1][e] = 1'b0;
@@ -823,8 +827,8 @@ module tb_arbiter;
     run_tests();
 
     $display("arbiter: normal grants %0d, fast grants %0d", normal_grants, fast_grants);
-    $display("arbiter: reservations %0d, most rounds of a waiting copy %0d (bound %0d)", r_starts,
-             max_rounds, 2 * (N - 1));
+    $display("arbiter: watched copies %0d, most rounds of a waiting copy %0d (bound %0d)",
+             r_starts, max_rounds, 2 * (N - 1));
     $display("arbiter: most grants of a reserved copy's egress to others %0d (bound %0d)",
              max_passes, N);
     $display("arbiter: longest wait of a copy to an Ethernet egress %0d cycles (%s)",
@@ -1181,8 +1185,8 @@ module tb_arbiter;
     begin_test("reserve_stream");
     quiet_settings();
     speed_want = '1;
-    len_min = 120;
-    len_max = 120;
+    len_min = RESERVE_AGE + 120;
+    len_max = RESERVE_AGE + 120;
 
     // Four fast-path streams fill ingress 0, ending 30 cycles apart
     for (int s = 0; s < STREAMS; s++) begin
@@ -1193,14 +1197,15 @@ module tb_arbiter;
     end
     if (busy_streams(0) != STREAMS) fail("fast grants did not fill ingress 0");
 
-    // The head is refused and reserved, then others and fast requests queue up
+    // The head is refused, watched and reserved, then others and fast
+    // requests queue up
     pend_uc[0][5] = 1'b1;
     pend_since_uc[0][5] = cyc;
-    run_cycles(4);
+    run_cycles(RESERVE_AGE + 4);
     if (!r_valid[0] || r_egress[0] != 5 || r_mc[0]) fail("refused head to egress 5 not reserved");
     for (int e = 6; e <= 9; e++) pend_uc[0][e] = 1'b1;
     first_after = -1;
-    for (int k = 0; k < 200 && first_after < 0; k++) begin
+    for (int k = 0; k < 400 && first_after < 0; k++) begin
       fast_next[0].valid = 1'b1;
       fast_next[0].port_map = '0;
       fast_next[0].port_map[24+k%4] = 1'b1;
@@ -1223,21 +1228,21 @@ module tb_arbiter;
     quiet_settings();
     speed_want = '0;
     speed_want[5] = 1'b1;
-    len_min = 200;
-    len_max = 200;
+    len_min = RESERVE_AGE + 200;
+    len_max = RESERVE_AGE + 200;
     for (int e = 10; e <= 12; e++) pend_uc[0][e] = 1'b1;
     run_cycles(12);
     if (busy_streams(0) != 3) fail($sformatf("10G streams: %0d, expected 3", busy_streams(0)));
 
     pend_uc[0][5] = 1'b1;
     pend_since_uc[0][5] = cyc;
-    run_cycles(4);
+    run_cycles(RESERVE_AGE + 4);
     if (!r_valid[0] || r_egress[0] != 5) fail("25G head not reserved");
     for (int e = 13; e <= 17; e++) pend_uc[0][e] = 1'b1;
     granted_at = -1;
     others_before = 0;
     releases = 0;
-    for (int k = 0; k < 400 && granted_at < 0; k++) begin
+    for (int k = 0; k < 800 && granted_at < 0; k++) begin
       step();
       if (ibm_arb_release[0].valid) releases++;
       if (arb_ibm_grant[0].valid && !arb_ibm_grant[0].port_map[5]) others_before++;
