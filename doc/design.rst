@@ -261,20 +261,127 @@ over.
 Arbiter and crossbar
 --------------------
 
-The normal path is a pipelined single-iteration request, grant and accept. Each
-free egress grants one requesting ingress round-robin, and each ingress accepts
-grants while it has free streams and budget, one unicast grant or a set of
-multicast grants of one egress speed per stream, alternating fairly between the
-classes. Pointers move only on accept. A transfer about to end releases its
-egress early, so back-to-back transfers at one egress are at most one idle
-cycle apart.
+The normal path is a single-iteration request, grant and accept (iSLIP with
+one iteration), and each step has its own register stage so that no path
+crosses the 33 x 33 array more than once in a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+     - registers
+   * - request
+     - each queue head is masked by what its ingress can take now (a free
+       stream and read budget, room at the CPU egress, both ports enabled)
+     - ``req_uc_q``, ``req_mc_q``, the copies that can be watched
+   * - grant
+     - every egress picks one requesting ingress round-robin, whether or not it
+       is free
+     - ``grant_q``
+   * - accept
+     - every ingress takes the grant of its reserved copy, or one unicast grant
+       round-robin, or the multicast grants of one speed, from free egresses
+       only, and the fast path overrides it
+     - connection, grant, stream and budget state
+
+Pointers move only on accept. The release of a stream only clears the busy
+bits of its egresses and its stream, and the grant stage keeps picking for a
+busy egress, so a transfer that ends in cycle ``t`` lets the accept stage
+connect the egress again in cycle ``t + 1``. Back-to-back transfers at one
+egress are therefore at most one idle cycle apart. The arbiter keeps its own
+registered copy of the speed map and, for the request stage, of the enable
+map, one cycle behind the switch's, so that the wide masks do not load the
+registers that every buffer manager reads. The accept stage and the fast path
+use the enable map as it is, so a stopped port gets no grant from the next
+cycle on. The read budget of an ingress is counted in units of 2.5 Gb/s: 15
+units in all, 4 for a 10G stream and 10 for a 25G stream. A stream is freed
+and its rate returned in the cycle after its release.
 
 The fast path works in the cycle the lookup result appears. Every egress in the
 frame's map that runs at the ingress speed, is idle (no connection, no grant in
 flight, FIFO, editor and framer empty) and has no other requester in that
 cycle is granted to the ingress, provided it has a free stream. All fast-path
 copies of a frame are granted in one cycle and share one stream. The remaining
-copies are queued.
+copies are queued. A normal grant that has stood at an egress for a full cycle
+counts as a grant in flight. Until then the fast path wins the egress, as the
+interface specification states for a copy queued in the same cycle, and after
+that the normal path keeps it, so a run of fast-path frames cannot hold a
+queued copy back.
+
+Reservation
+~~~~~~~~~~~
+
+Round-robin at the egresses alone does not bound the wait of a queue head. An
+ingress whose streams are all busy asks for nothing, so the egress pointer
+passes it, and when a stream frees, the fast path or another head of the same
+ingress can take it first. This can go on for as long as the ingress stays
+loaded.
+
+We therefore let every ingress watch one of its requesting copies at a time.
+The copies are the unicast and multicast copies to each Ethernet egress (64 in
+the 32-port build), taken round-robin from a pointer that moves past each copy
+it watches, and the watch moves on when that copy is granted or its request
+drops. The CPU egress is left out, because its grant also waits for the CPU.
+A watched copy that has waited ``RESERVE_AGE`` cycles (128, or 8 in the
+4-port build so that proofs stay short) is reserved. While
+the reservation holds:
+
+* the reserved copy asks for its egress once the ingress has a free stream
+  and the budget for its speed,
+* other copies of the ingress ask only while a second stream is free and the
+  budget covers them on top of the reserved rate,
+* the fast path of the ingress needs two free streams once the reserved copy
+  fits the budget. Before that the copy could not use the stream, so the fast
+  path and CPU copies may take it.
+
+Reserving stops the ingress from serving its other copies, so we only do it
+for a copy that has already waited. Reserving at the first refusal would cost
+throughput, because at 25G the budget covers a single read stream, so under
+uniform random load many heads are refused, and a reserved head blocks its
+ingress while its egress is busy elsewhere. As an example,
+take an ingress with three 10G read streams (12 units) and a watched 25G head
+that needs 10. After 128 cycles the head is reserved and no new 10G stream
+starts at that ingress. When two of the 10G streams have ended the head fits,
+holds the next free stream, and is granted as soon as its egress comes round
+to it.
+
+Why the bound holds
+~~~~~~~~~~~~~~~~~~~
+
+Take a copy that waits at ingress ``i`` for egress ``e``. Its request is
+asserted in every cycle of the wait, so it is one of the candidates of every
+watch that ingress ``i`` starts. The pointer moves past each copy it watches
+and the copy stays a candidate, so at most ``2P - 1`` other copies are watched
+before it, and no new watch starts while one is running. The copy is granted
+within ``2P`` rounds of its ingress.
+
+Once reserved, the copy gets the next stream that frees and keeps it, with its
+budget, because nothing else at the ingress may take the last stream or the
+reserved rate. From the cycle its masked request is registered, its request
+to ``e`` stands in every cycle. Each normal grant of ``e`` moves the pointer of
+``e`` past the ingress it went to, so every other ingress is passed at most
+once before ``i``. The one grant that may have been picked before ``i``
+asked goes to an ingress that is then passed, so the normal grants to others
+number at most ``N - 1``. The fast path takes ``e`` only while its normal grant
+has not stood for a cycle, which happens at most once, so ``e`` is granted at
+most ``N`` times to others.
+
+For the bound in cycles, let ``X`` be the longest time from a grant to the
+release of its stream. A round lasts at most ``RESERVE_AGE`` cycles until the
+reservation,
+at most ``X`` until a stream frees, and then at most ``N`` transfers at ``e``.
+Between two transfers, ``e`` waits while its grant stands at an ingress that
+takes other grants first. The accept rotates over at most ``N - 1`` unicast
+grants and alternates with multicast, and an ingress that runs out of streams
+drops its request, so we take ``2N + 8`` cycles per ingress and at most ``N``
+ingresses in turn. This gives ``2P (RESERVE_AGE + X + N (X + N (2N + 8)))``
+cycles.
+That figure rests on the accept argument and is not proved, while the counts
+of rounds and grants are asserted by the bound checker ``tg_arbiter_chk`` in
+every simulation, together with checks that an ingress with a requesting copy
+always watches one and that a watched copy is reserved once it has waited
+long enough.
 
 The CPU egress is served one frame at a time, and only when the CPU egress FIFO
 has room for the whole frame, so a slow CPU never holds a crossbar input.

@@ -351,7 +351,8 @@ The latency bound holds for every 10G to 10G and 25G to 25G pair whose egress
 is idle when the forwarding decision appears and has no other frame granted in
 that cycle, for frames of 64 to 9,216 bytes, with the trailer and PTP
 correction on. An egress is idle when it has nothing queued, connected or in
-its FIFO. All copies of a multicast frame to idle egresses of one speed leave
+its FIFO. The ingress also needs a free crossbar stream that is not held for
+one of its queued copies (see `Service bound`_). All copies of a multicast frame to idle egresses of one speed leave
 in the same cycle, which follows from the strobe alignment above.
 
 A 10G ingress feeding a 25G egress is always stored first. A 25G ingress can
@@ -500,6 +501,60 @@ stops, which is counted as a code error.
 A buffer admits a frame at its SOF and reserves room for a frame of the ingress
 MTU, so a frame once admitted is never cut short by the buffer. Each ingress has
 its own 64 pages of 256 bytes.
+
+Service bound
+~~~~~~~~~~~~~
+
+A copy that waits in a buffer for its egress is granted within a bounded
+number of rounds, whatever the other traffic of its ingress and egress. Each
+ingress drives at most four crossbar streams and reads its buffer at no more
+than 37.5 Gb/s. Each ingress also watches one of its requesting copies at a
+time, taken in turn over its unicast and multicast copies to each Ethernet
+egress, until that copy is granted or its request is withdrawn. A round of an
+ingress is a cycle in which it starts to watch a copy. A watched copy that has
+waited ``A`` cycles (128, or 8 in the 4-port build) gets the next free stream
+of its ingress and the budget for its speed reserved for it. While the reservation holds and the copy fits the
+budget, the ingress's other copies and its fast path may not take the last
+free stream.
+
+A copy waits from the cycle after the arbiter first sees its request until its
+grant. The wait ends without a grant when the request is withdrawn or either
+port stops. With ``P`` Ethernet ports and ``N = P + 1`` crossbar ports, a
+waiting copy to an Ethernet egress is granted
+
+* within ``2P`` rounds of its ingress, its own round included, and
+* once its reservation holds a stream and the budget, after at most ``N``
+  grants of its egress to other ingresses, fast path included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bound
+     - 32-port build
+     - 4-port build
+   * - rounds of the ingress
+     - 64
+     - 8
+   * - grants of the egress to other ingresses, once reserved
+     - 33
+     - 5
+
+In cycles, with ``X`` the longest time from any grant to the release of its
+stream, a copy is granted within ``2P (A + X + N (X + N (2N + 8)))``
+cycles. For 1,518-byte frames with a 10G egress ``X`` is about 400 cycles,
+which gives 6,036,096 cycles in the 32-port build and 22,864 in the 4-port
+build. This is the worst case of the argument in the design document, far
+above a usual wait. A copy to the CPU egress also waits for room in the CPU
+egress FIFO, which only the CPU frees, so no bound holds for it.
+
+The arbiter's ports carry what a checker needs: the request
+(``ibm_arb_req[i].uc_req[e]`` or ``mc_req[e]``), the grant
+(``arb_ibm_grant[i]`` with ``valid`` set, ``fast`` clear, bit ``e`` of
+``port_map`` set and ``mc`` giving the class) and, inside ``tg_arbiter``, the
+round (``watch_start[i]``), the watched copy (``watch_valid_q[i]``,
+``reserve_map_q[i]``, ``reserve_mc_q[i]``) and its reservation
+(``reserve_valid_q[i]``, and ``reserve_ready[i]`` once it holds a stream and
+the budget).
 
 Learning and aging
 ~~~~~~~~~~~~~~~~~~
@@ -1313,8 +1368,14 @@ accept either order.
        apply to them.
    * - fast-path request and a queued copy from another ingress, both for one
        idle egress
-     - the fast path takes the egress. The queued copy is granted when the
-       fast-path frame has been sent.
+     - the fast path takes the egress, unless the egress has held a normal
+       grant for a full cycle already. The queued copy is then granted when
+       the fast-path frame has been sent. An egress whose normal grant has
+       stood for a cycle is left to the normal path, so fast-path frames cannot
+       hold a queued copy back for good.
+   * - fast-path request at an ingress whose one free stream is held for a
+       reserved copy
+     - no copy is granted on the fast path. The copies are queued.
    * - multicast frame to idle and busy egresses
      - copies to idle egresses of the ingress speed start together on the fast
        path. Copies to busy egresses, or to egresses of the other speed, are
