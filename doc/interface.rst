@@ -513,9 +513,9 @@ time, taken in turn over its unicast and multicast copies to each Ethernet
 egress, until that copy is granted or its request is withdrawn. A round of an
 ingress is a cycle in which it starts to watch a copy. A watched copy that has
 waited ``A`` cycles (128, or 8 in the 4-port build) gets the next free stream
-of its ingress and the budget for its speed reserved for it. While the reservation holds and the copy fits the
-budget, the ingress's other copies and its fast path may not take the last
-free stream.
+of its ingress and the budget for its speed reserved for it. While the
+reservation holds and the copy fits the budget, the ingress's other copies and
+its fast path may not take the last free stream.
 
 A copy waits from the cycle after the arbiter first sees its request until its
 grant. The wait ends without a grant when the request is withdrawn or either
