@@ -6,9 +6,10 @@ for operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets were recomputed. Each row below is a case in
 which the plan as first written failed, with the fix now in the design. Rows 1
 to 11 were found on the plan before design work. Rows 12 to 17 are further
-cases, and row 16 replaces the fix of row 8. Rows 18 to 22 come from a review
+cases, and row 16 replaces the fix of row 8. Rows 18 to 30 come from a review
 of the one-step correction at 25G and of the launch rule it changed, worked
-through from the specification and the design notes alone.
+through from the specification and the design notes alone. Rows 24 to 30 are
+not fixed in the design yet, and each is also in the README's known issues.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -222,6 +223,82 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - None yet. The launch rule allows the wait, and the loss is listed as
        a known issue.
      - not covered yet
+   * - 23
+     - The interface gave the prefill cap as 224 words with a table to match,
+       while the same section said 448, and the design notes kept a paragraph
+       on a 256-word FIFO. With a cap of 224, a 9,216-byte copy from 25G to
+       25G read beside a bypass saturated by 65-byte frames runs empty after
+       about 500 cycles.
+     - high
+     - Both documents give one rule, capped at 448 words with a 512-word
+       egress FIFO, and the RTL uses the same constant.
+     - ibm unit test (read copies checked word by word behind a busy
+       bypass); top-level case ``buffered_cut_prefill``
+   * - 24
+     - The fast path needs a free stream. A 10G ingress reading three stored
+       1,518-byte copies to 10G egresses and one CPU copy holds all four
+       streams, so a frame to an idle 10G egress with no other requester is
+       queued and leaves hundreds of cycles late.
+     - high
+     - None yet. Keeping a stream for the bypass units, or a wider stream
+       number, would fix it. The exception is not yet stated in the interface
+       specification.
+     - not covered yet
+   * - 25
+     - The interface calls an egress idle when nothing is queued, connected or
+       in its FIFO when the decision appears, while the design also needs its
+       editor and framer empty and no grant in flight. A frame decided while
+       the previous frame's tail is still in the framer is queued and leaves
+       about 130 cycles after its SOF. The decision cycle at each speed is not
+       given at the pins.
+     - high
+     - None yet. The rule must be restated at the pins, from the previous
+       /T/ and the decision cycle of each speed.
+     - not covered yet
+   * - 26
+     - At 10G with a deficit of 7, a frame whose /T/ is in lanes 13 to 15 of
+       the word taken at the strobe before the launch strobe leaves a gap
+       below the deficit plus 5 if the next bypass copy starts at its launch
+       strobe. Either the gap rule or the launch cycle gives way.
+     - medium
+     - None yet. The launch rule must either count such an egress as busy or
+       state the slip.
+     - not covered yet
+   * - 27
+     - A fast-path copy whose bad FCS is known before its /S/ (a 64-byte bad
+       frame at 25G has its verdict by cycle 11 and leaves at 15 or 16) reads
+       as dropped in the receive rules but is stomped by the design.
+     - medium
+     - None yet. The interface must say that a copy granted on the fast
+       path, or whose read has started, always leaves, stomped if bad.
+     - top-level cases ``bad_fcs_stomp`` and ``bad_fcs_late_copies`` check
+       the stomp, not yet at every phase
+   * - 28
+     - The 25G bypass budget for the UDP checksum and the tagged
+       correctionField has no slack at some strobe phases, and the worst phase
+       is found by the tests rather than derived.
+     - medium
+     - None yet beyond the launch at cycle 15 of row 21.
+     - top-level cases ``ptp_timestamp`` and ``latency_sweep`` over all 33
+       strobe phases
+   * - 29
+     - A ``COMMIT`` of transmit settings shortly before a copy's /S/ has no
+       defined outcome: the hold, the lane and the transmit compensation are
+       fixed before /S/, while the interface takes settings at departure.
+     - low
+     - None yet. The boundary cycle must be fixed in the interface.
+     - top-level case ``tx_commit_stored`` (fails, known issue)
+   * - 30
+     - The requirement that all copies of a multicast frame to idle egresses
+       leave in one cycle is narrowed in the interface to egresses of one
+       speed without a written reason, and the exceptions of rows 24 to 26 are
+       not listed.
+     - low
+     - None yet. Across speeds it cannot hold, because 10G to 25G copies are
+       stored first and the strobe patterns have free phase. The reason and
+       the exceptions must be written once.
+     - top-level cases ``multicast_split`` and ``multicast_idle_busy`` (one
+       speed only)
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
@@ -229,3 +306,11 @@ seven-cycle data path, the page counts of 64, 1,518 and 9,216-byte frames, the
 crossbar load of uniform random traffic at 90%, the one-cycle timing of the
 hash, match, fast-path grant, 16-byte CRC and checksum update, and the table
 memory of about 1.1 Mbit a copy before the headroom of row 6.
+
+The launch-rule review also recomputed, and found to hold, the 25G launch at
+cycle 15 (the longest run of idle strobe cycles at 25G is one, so /S/ leaves by
+cycle 16 at every phase), the 10G checksum word leaving at cycle 24 or later,
+the same departure cycle for multicast copies to idle egresses of one speed
+outside rows 24 to 26, the prefill values of row 23 against the read rate left
+beside a saturated bypass, and the deficit idle count staying within 0 to 7
+with an average gap of 12 bytes.
