@@ -145,9 +145,12 @@ def draw(count):
 
     shuffled = subprocess.run(["shuf", f"--random-source={RANDOM_SOURCE}"], input="\n".join(candidates) + "\n",
                               capture_output=True, text=True, check=True).stdout.split("\n")
+    # Split so that the whole table stays half control, which differs from
+    # halving the count when rows of one class were removed before an odd draw
+    control = max(0, min(count, (len(rows) + count) // 2 - sum(row["class"] == "control" for row in rows)))
     picks = []
     units = sorted({line.split("\t")[2] for line in candidates})
-    for kind, wanted in (("control", count // 2), ("datapath", count - count // 2)):
+    for kind, wanted in (("control", control), ("datapath", count - control)):
         chosen = []
         cap = -(-wanted // len(units))
         for capped in (True, False):
