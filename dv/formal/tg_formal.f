@@ -19,6 +19,7 @@ rtl/egress/tg_egress_pkg.sv
 -y rtl/egress
 +libext+.sv
 
+dv/formal/tg_formal_pattern.sv
 dv/formal/tg_formal_source.sv
 dv/formal/tg_formal_sink.sv
 dv/formal/tg_formal_pages.sv

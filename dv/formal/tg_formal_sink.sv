@@ -21,27 +21,16 @@ module tg_formal_sink
     output logic underrun
 );
 
-  localparam int unsigned PATTERN_PERIOD = 33;
-  localparam int unsigned PATTERN_10G = 8;
-  localparam int unsigned PATTERN_25G = 20;
-
   // Strobe pattern
-  logic [5:0] pattern_q;
-  logic [5:0] pattern_step;
   logic strobe;
 
-  assign pattern_step = (speed == SPEED_25G) ? 6'(PATTERN_25G) : 6'(PATTERN_10G);
-  assign strobe = pattern_q < pattern_step;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pattern_q <= phase;
-    end else if (pattern_q + pattern_step >= 6'(PATTERN_PERIOD)) begin
-      pattern_q <= pattern_q + pattern_step - 6'(PATTERN_PERIOD);
-    end else begin
-      pattern_q <= pattern_q + pattern_step;
-    end
-  end
+  tg_formal_pattern u_pattern (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .speed(speed),
+      .phase(phase),
+      .slot (strobe)
+  );
 
   // Egress FIFO
   tg_egress_entry_t fifo_wdata;

@@ -43,9 +43,6 @@ module tg_formal_source
     output logic frame_mc_class
 );
 
-  localparam int unsigned PATTERN_PERIOD = 33;
-  localparam int unsigned PATTERN_10G = 8;
-  localparam int unsigned PATTERN_25G = 20;
   // The receive MAC hands over a header one to three cycles after its /S/
   // cycle and the first data word (DA and SA) by cycle 5. The first
   // forwarding result comes seven or eight cycles after /S/, the second when
@@ -66,22 +63,15 @@ module tg_formal_source
   localparam logic [NUM_XPORTS-1:0] SELF = NUM_XPORTS'(1) << PORT;
 
   // Valid pattern
-  logic [5:0] pattern_q;
-  logic [5:0] pattern_step;
   logic slot;
 
-  assign pattern_step = (speed == SPEED_25G) ? 6'(PATTERN_25G) : 6'(PATTERN_10G);
-  assign slot = pattern_q < pattern_step;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pattern_q <= phase;
-    end else if (pattern_q + pattern_step >= 6'(PATTERN_PERIOD)) begin
-      pattern_q <= pattern_q + pattern_step - 6'(PATTERN_PERIOD);
-    end else begin
-      pattern_q <= pattern_q + pattern_step;
-    end
-  end
+  tg_formal_pattern u_pattern (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .speed(speed),
+      .phase(phase),
+      .slot (slot)
+  );
 
   // Frame state
   logic body_q;
