@@ -47,6 +47,7 @@ module tg_formal_sink
     fifo_wdata.cut = xbar_egress_beat.cut;
     fifo_wdata.src_speed = xbar_egress_beat.src_speed;
     fifo_wdata.sof_cycle = xbar_egress_beat.sof_cycle;
+    fifo_wdata.prefill_words = xbar_egress_beat.prefill_words;
     fifo_wdata.beat = xbar_egress_beat.beat;
   end
 
@@ -61,6 +62,7 @@ module tg_formal_sink
       .fifo_head_valid(fifo_head_valid),
       .fifo_room(egress_room),
       .fifo_empty(fifo_empty),
+      .fifo_prefill_words(fifo_head.prefill_words),
       .fifo_eop_held(fifo_eop_held),
       .fifo_prefilled(fifo_prefilled)
   );
