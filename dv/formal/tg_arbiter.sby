@@ -1,23 +1,33 @@
-# Round bound of the arbiter alone on the 4-port build. A proof by
-# induction did not close in ten minutes, so the bound is checked to a fixed
-# depth, which is not shown to hold all the rounds that the bound allows.
+# Proofs of the arbiter alone on the 4-port build, under the rules of
+# tg_formal_arb_env, which the env task of tg_switch.sby checks against the
+# real buffer managers. The egress share of the round bound did not close
+# by induction or PDR, so it is checked to a fixed depth.
 
 [tasks]
+exclusive
 round
+round_egress
 
 [options]
-mode bmc
-depth 32
+exclusive: mode prove
+round: mode prove
+round: depth 8
+round_egress: mode bmc
+round_egress: depth 32
 multiclock off
-aigsmt none
 
 [engines]
-abc bmc3
+exclusive: abc pdr
+round: smtbmc yices
+round_egress: abc bmc3
 
 [script]
 read_slang -f dv/formal/tg_formal_arb.f --top tg_formal_arb_top
 prep -top tg_formal_arb_top
 flatten
+exclusive: chformal -assert -remove t:$check c:*.exclusive_* %d
+round: chformal -assert -remove t:$check c:*.round_bound c:*.round_state_* %u %d
+round_egress: chformal -assert -remove t:$check c:*.round_egress_bound %d
 opt_clean
 
 [files]

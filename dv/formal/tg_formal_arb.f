@@ -5,4 +5,6 @@ rtl/tg_pkg.sv
 -y rtl/arb
 +libext+.sv
 dv/formal/tg_formal_rounds.sv
+dv/formal/tg_formal_exclusive.sv
+dv/formal/tg_formal_arb_env.sv
 dv/formal/tg_formal_arb_top.sv

@@ -95,6 +95,55 @@ module tg_formal_rounds
     end
   end
 
+  // Strengthening of the round bound. Each watch that a waiting copy sees
+  // start on another slot moves the ingress's slot pointer at least one slot
+  // nearer to the copy's own, so the watches counted plus the pointer's
+  // distance to that slot never grow until the copy is watched.
+  for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_watch
+    localparam int unsigned SLOTS = 2 * NUM_PORTS;
+    localparam int unsigned SLOT_W = $clog2(SLOTS);
+
+    logic [SLOTS-1:0] slot_request_q;
+    logic [SLOT_W-1:0] slot_pointer_q;
+    logic watch_valid_q;
+    logic [NUM_XPORTS-1:0] reserve_map_q;
+
+    assign slot_request_q = u_request.g_ingress[i].slot_request_q;
+    assign slot_pointer_q = u_request.g_ingress[i].slot_pointer_q;
+    assign watch_valid_q  = u_request.watch_valid_q[i];
+    assign reserve_map_q  = u_request.reserve_map_q[i];
+
+    always_comb begin
+      if (rst_n) begin
+        round_state_watch_map :
+        assert (watch_valid_q ? ((reserve_map_q & (reserve_map_q - 1'b1)) == '0 &&
+                                 reserve_map_q[NUM_XPORTS-1:NUM_PORTS] == '0 &&
+                                 reserve_map_q != '0) : reserve_map_q == '0);
+      end
+    end
+
+    for (genvar c = 0; c < CLASSES; c++) begin : g_class
+      for (genvar e = 0; e < NUM_PORTS; e++) begin : g_egress
+        localparam int unsigned SLOT = 2 * e + c;
+        logic watched;
+        logic [SLOT_W-1:0] distance;
+
+        assign watched  = watch_valid_q && reserve_map_q[e] && (reserve_mc_q[i] == 1'(c));
+        assign distance = SLOT_W'(SLOT) - slot_pointer_q;
+
+        always_comb begin
+          if (rst_n) begin
+            round_state_seen : assert (!seen_q[c][i][e] || slot_request_q[SLOT]);
+            round_state_distance :
+            assert (watched ||
+                    ({1'b0, rounds_q[c][i][e]} + (COUNT_W + 1)'(distance) <
+                     (COUNT_W + 1)'(ROUND_BOUND)));
+          end
+        end
+      end
+    end
+  end
+
 endmodule
 
 bind tg_arbiter tg_formal_rounds u_formal_rounds (

@@ -1,0 +1,113 @@
+// Exclusive egress for the proofs, bound into tg_arbiter. An egress is owned
+// from its grant until the owning stream is released, and a grant of an owned
+// egress, or two grants of one egress in a cycle, fails. The exclusive_state_*
+// assertions tie the owner to the arbiter's own egress and stream state, which
+// is what makes the property inductive.
+module tg_formal_exclusive
+  import tg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input tg_grant_t   arb_ibm_grant  [NUM_XPORTS],
+    input tg_release_t ibm_arb_release[NUM_XPORTS],
+
+    input logic [NUM_XPORTS-1:0] egress_busy_q,
+    input tg_xconn_t arb_xbar_conn[NUM_XPORTS],
+    input logic [STREAMS-1:0] stream_busy_q[NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] grant_q[NUM_XPORTS]
+);
+
+  // Packed, so that they are never taken for memories
+  logic [NUM_XPORTS-1:0] owned_q;
+  logic [NUM_XPORTS-1:0][PORT_W-1:0] owner_q;
+  logic [NUM_XPORTS-1:0][STREAM_W-1:0] owner_stream_q;
+  logic [NUM_XPORTS-1:0] released;
+  logic [NUM_XPORTS-1:0] granted;
+  logic [NUM_XPORTS-1:0] granted_twice;
+  logic [NUM_XPORTS-1:0][PORT_W-1:0] grant_port;
+  logic [NUM_XPORTS-1:0][STREAM_W-1:0] grant_stream;
+
+  always_comb begin
+    for (int egress = 0; egress < NUM_XPORTS; egress++) begin
+      released[egress] = 1'b0;
+      granted[egress] = 1'b0;
+      granted_twice[egress] = 1'b0;
+      grant_port[egress] = '0;
+      grant_stream[egress] = '0;
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        if (ibm_arb_release[port].valid && owner_q[egress] == PORT_W'(port) &&
+            owner_stream_q[egress] == ibm_arb_release[port].stream) begin
+          released[egress] = owned_q[egress];
+        end
+        if (arb_ibm_grant[port].valid && arb_ibm_grant[port].port_map[egress]) begin
+          granted_twice[egress] = granted_twice[egress] || granted[egress];
+          granted[egress] = 1'b1;
+          grant_port[egress] = PORT_W'(port);
+          grant_stream[egress] = arb_ibm_grant[port].stream;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+      for (int egress = 0; egress < NUM_XPORTS; egress++) begin
+        owner_q[egress] <= '0;
+        owner_stream_q[egress] <= '0;
+      end
+    end else begin
+      for (int egress = 0; egress < NUM_XPORTS; egress++) begin
+        if (granted[egress]) begin
+          owned_q[egress] <= 1'b1;
+          owner_q[egress] <= grant_port[egress];
+          owner_stream_q[egress] <= grant_stream[egress];
+        end else if (released[egress]) begin
+          owned_q[egress] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar egress = 0; egress < NUM_XPORTS; egress++) begin : g_egress
+    logic [  PORT_W-1:0] conn_port;
+    logic [STREAM_W-1:0] conn_stream;
+
+    assign conn_port   = arb_xbar_conn[egress].src_port;
+    assign conn_stream = arb_xbar_conn[egress].stream;
+
+    always_comb begin
+      if (rst_n) begin
+        exclusive_one_grant : assert (!granted_twice[egress]);
+        exclusive_free_egress : assert (!(granted[egress] && owned_q[egress] && !released[egress]));
+
+        // Strengthening
+        exclusive_state_one_pick : assert ((grant_q[egress] & (grant_q[egress] - 1'b1)) == '0);
+        exclusive_state_owned_busy :
+        assert (!owned_q[egress] || (egress_busy_q[egress] && conn_port == owner_q[egress] &&
+                                     conn_stream == owner_stream_q[egress]));
+        exclusive_state_busy_owned :
+        assert (!egress_busy_q[egress] || owned_q[egress] || granted[egress]);
+        exclusive_state_grant_busy :
+        assert (!granted[egress] || (egress_busy_q[egress] && conn_port == grant_port[egress] &&
+                                     conn_stream == grant_stream[egress]));
+        exclusive_state_stream_busy :
+        assert (!egress_busy_q[egress] || (conn_port < PORT_W'(NUM_XPORTS) &&
+                                           stream_busy_q[conn_port][conn_stream]));
+      end
+    end
+  end
+
+endmodule
+
+bind tg_arbiter tg_formal_exclusive u_formal_exclusive (
+    .clk(clk),
+    .rst_n(rst_n),
+    .arb_ibm_grant(arb_ibm_grant),
+    .ibm_arb_release(ibm_arb_release),
+    .egress_busy_q(egress_busy_q),
+    .arb_xbar_conn(arb_xbar_conn),
+    .stream_busy_q(stream_busy_q),
+    .grant_q(grant_q)
+);
