@@ -1,14 +1,13 @@
 // What the arbiter's own proofs take for granted of the buffer managers. A
-// stream is released no sooner than two cycles after its grant, and a fast
-// request names only line ports other than its own. The arbiter harness
-// assumes these rules and the switch harness asserts them of the real
-// buffer managers.
+// stream is never released in the cycle of its grant, and a fast request
+// names only line ports other than its own. The arbiter harness assumes
+// these rules and the switch harness asserts them of the real buffer
+// managers.
 module tg_formal_arb_env
   import tg_pkg::*;
 #(
     parameter bit ASSUME = 1'b0
 ) (
-    input logic clk,
     input logic rst_n,
 
     input tg_fast_req_t ibm_arb_fast_req[NUM_XPORTS],
@@ -17,18 +16,6 @@ module tg_formal_arb_env
 );
 
   localparam logic [NUM_XPORTS-1:0] LINE_PORTS = ~(NUM_XPORTS'(1) << CPU_PORT);
-
-  // Packed, so that it is never taken for a memory
-  logic [NUM_XPORTS-1:0][STREAMS-1:0] stream_young_q;
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < NUM_XPORTS; i++) begin
-      stream_young_q[i] <= '0;
-      if (rst_n && arb_ibm_grant[i].valid) begin
-        stream_young_q[i][arb_ibm_grant[i].stream] <= 1'b1;
-      end
-    end
-  end
 
   for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_ingress
     logic [STREAMS-1:0] young;
@@ -39,7 +26,7 @@ module tg_formal_arb_env
     assign young = arb_ibm_grant[i].valid ? (STREAMS'(1) << arb_ibm_grant[i].stream) : '0;
     assign release_stream = ibm_arb_release[i].valid ?
         (STREAMS'(1) << ibm_arb_release[i].stream) : '0;
-    assign release_late = (release_stream & (young | stream_young_q[i])) == '0;
+    assign release_late = (release_stream & young) == '0;
     assign fast_lines = ((ibm_arb_fast_req[i].port_map & ~LINE_PORTS) == '0) &&
         !ibm_arb_fast_req[i].port_map[i] &&
         (ibm_arb_fast_req[i].valid || ibm_arb_fast_req[i].port_map == '0);

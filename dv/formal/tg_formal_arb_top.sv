@@ -61,7 +61,6 @@ module tg_formal_arb_top
   tg_formal_arb_env #(
       .ASSUME(1'b1)
   ) u_env (
-      .clk(clk),
       .rst_n(rst_n),
       .ibm_arb_fast_req(any_fast_req),
       .arb_ibm_grant(arb_ibm_grant),
