@@ -4,6 +4,7 @@
 +define+TG_PAGES_PER_PORT=8
 +define+TG_FORMAL_TAG_W=4
 +define+TG_FORMAL_ACTIVE_PORTS=2
++define+TG_FORMAL_RAM_ROWS=32
 rtl/tg_pkg.sv
 
 dv/formal/ram/tg_ram_1p.sv

@@ -2,13 +2,14 @@
 // keeps the sideband above the data word and the low TG_FORMAL_TAG_W data
 // bits, and reads zero for the other data bits, which the harness always
 // writes as zero. A deeper RAM keeps TG_FORMAL_RAM_ROWS rows, addressed modulo
-// that count, which is exact while no proof runs deeper than that many cycles,
-// because no more words can be live in it.
+// that count. On the 4-port build only the egress FIFO is deeper, and its
+// write address steps by one from zero, so this is exact while no proof runs
+// deeper than that many cycles.
 `ifndef TG_FORMAL_TAG_W
 `define TG_FORMAL_TAG_W 4
 `endif
 `ifndef TG_FORMAL_RAM_ROWS
-`define TG_FORMAL_RAM_ROWS 64
+`define TG_FORMAL_RAM_ROWS 32
 `endif
 
 module tg_ram_1p #(

@@ -3,7 +3,7 @@
 `define TG_FORMAL_TAG_W 4
 `endif
 `ifndef TG_FORMAL_RAM_ROWS
-`define TG_FORMAL_RAM_ROWS 64
+`define TG_FORMAL_RAM_ROWS 32
 `endif
 
 module tg_ram_1r1w #(
