@@ -1,7 +1,8 @@
-// One-port RAM model for the proofs, read in place of the RAM wrapper. It
-// keeps the sideband above the data word and the low TG_FORMAL_TAG_W data
-// bits, and reads zero for the other data bits, which the harness always
-// writes as zero. A deeper RAM keeps TG_FORMAL_RAM_ROWS rows, addressed modulo
+// One-port RAM model for the proofs, read in place of the RAM wrapper. A RAM
+// of data words keeps the sideband above the word and the low TG_FORMAL_TAG_W
+// data bits, and reads zero for the other data bits, which the harness always
+// writes as zero. A RAM narrower than a data word holds no frame data and
+// keeps every bit. A deeper RAM keeps TG_FORMAL_RAM_ROWS rows, addressed modulo
 // that count. On the 4-port build only the egress FIFO is deeper, and its
 // write address steps by one from zero, so this is exact while no proof runs
 // deeper than that many cycles.
@@ -26,7 +27,7 @@ module tg_ram_1p #(
 );
 
   localparam int unsigned DATA_W = tg_pkg::DATA_W;
-  localparam int unsigned TAG_W = `TG_FORMAL_TAG_W;
+  localparam int unsigned TAG_W = (WIDTH < DATA_W) ? WIDTH : `TG_FORMAL_TAG_W;
   localparam int unsigned SIDE_W = (WIDTH > DATA_W) ? WIDTH - DATA_W : 1;
   localparam int unsigned ROWS = (DEPTH < `TG_FORMAL_RAM_ROWS) ? DEPTH : `TG_FORMAL_RAM_ROWS;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;

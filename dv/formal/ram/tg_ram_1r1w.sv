@@ -21,7 +21,7 @@ module tg_ram_1r1w #(
 );
 
   localparam int unsigned DATA_W = tg_pkg::DATA_W;
-  localparam int unsigned TAG_W = `TG_FORMAL_TAG_W;
+  localparam int unsigned TAG_W = (WIDTH < DATA_W) ? WIDTH : `TG_FORMAL_TAG_W;
   localparam int unsigned SIDE_W = (WIDTH > DATA_W) ? WIDTH - DATA_W : 1;
   localparam int unsigned ROWS = (DEPTH < `TG_FORMAL_RAM_ROWS) ? DEPTH : `TG_FORMAL_RAM_ROWS;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
