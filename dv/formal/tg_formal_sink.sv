@@ -32,7 +32,8 @@ module tg_formal_sink
       .slot (strobe)
   );
 
-  // Egress FIFO
+  // Egress FIFO. The prefill counts data words, and the waiting header still
+  // sits in the FIFO, so it is counted on top.
   tg_egress_entry_t fifo_wdata;
   tg_egress_entry_t fifo_head;
   logic fifo_head_valid;
@@ -40,6 +41,9 @@ module tg_formal_sink
   logic fifo_empty;
   logic fifo_eop_held;
   logic fifo_prefilled;
+  logic [WORD_CNT_W-1:0] prefill_with_header;
+
+  assign prefill_with_header = fifo_head.prefill_words + 1'b1;
 
   always_comb begin
     fifo_wdata.src_port = xbar_egress_beat.src_port;
@@ -62,7 +66,7 @@ module tg_formal_sink
       .fifo_head_valid(fifo_head_valid),
       .fifo_room(egress_room),
       .fifo_empty(fifo_empty),
-      .fifo_prefill_words(fifo_head.prefill_words),
+      .fifo_prefill_words(prefill_with_header),
       .fifo_eop_held(fifo_eop_held),
       .fifo_prefilled(fifo_prefilled)
   );
