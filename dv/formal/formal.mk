@@ -5,8 +5,8 @@
 # failed) and a closing count, and fails on any failure, error or time-out.
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS ?= 4
-FORMAL_TIMEOUT ?= 1200
+FORMAL_JOBS ?= 6
+FORMAL_TIMEOUT ?= 900
 
 .PHONY: formal
 formal:

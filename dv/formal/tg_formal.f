@@ -3,7 +3,6 @@
 +define+TG_NUM_PORTS=4
 +define+TG_PAGES_PER_PORT=8
 +define+TG_FORMAL_TAG_W=4
-+define+TG_FORMAL_ACTIVE_PORTS=2
 +define+TG_FORMAL_RAM_ROWS=32
 rtl/tg_pkg.sv
 
@@ -22,6 +21,8 @@ rtl/egress/tg_egress_pkg.sv
 
 dv/formal/tg_formal_pattern.sv
 dv/formal/tg_formal_source.sv
+dv/formal/tg_formal_exclusive.sv
+dv/formal/tg_formal_arb_env.sv
 dv/formal/tg_formal_sink.sv
 dv/formal/tg_formal_pages.sv
 dv/formal/tg_formal_top.sv

@@ -6,7 +6,13 @@
 module tg_formal_top
   import tg_pkg::*;
 #(
-    parameter int unsigned SEQ_W = `TG_FORMAL_TAG_W
+    parameter int unsigned SEQ_W = `TG_FORMAL_TAG_W,
+    // Only the first ports receive frames, so that the proofs reach deeper;
+    // the others still take part as egresses
+    parameter int unsigned ACTIVE_PORTS = 2,
+    // Settings pinned for the deeper tasks
+    parameter bit ALL_25G = 1'b0,
+    parameter bit ALL_STORE_AND_FORWARD = 1'b0
 ) (
     input logic clk,
 
@@ -33,9 +39,6 @@ module tg_formal_top
 );
 
   localparam int unsigned SEQS = 1 << SEQ_W;
-  // Only the first ports receive frames, so that the proofs reach deeper; the
-  // others still take part as egresses
-  localparam int unsigned ACTIVE_PORTS = `TG_FORMAL_ACTIVE_PORTS;
   // No frame in a proof is longer than its depth, so counts of 32 words do
   localparam int unsigned COUNT_W = 5;
 
@@ -86,8 +89,10 @@ module tg_formal_top
       for (int port = 0; port < NUM_PORTS; port++) begin
         assume (any_mtu[port] >= LEN_W'(MTU_MIN) && any_mtu[port] <= LEN_W'(MTU_MAX));
         assume (any_rx_phase[port] < 6'd33 && any_tx_phase[port] < 6'd33);
+        assume (!ALL_25G || any_speed[port] == SPEED_25G);
       end
       assume (any_cut_words != '0);
+      assume (!ALL_STORE_AND_FORWARD || any_cut_through == '0);
     end
   end
 
@@ -132,72 +137,89 @@ module tg_formal_top
   logic [NUM_PORTS-1:0] frame_mc_class;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    logic rx_beat_valid;
-    tg_beat_t rx_beat;
-    logic [CYCLE_W-1:0] rx_sof_cycle;
-    tg_fwd_t fwd;
-    // Outputs that the proofs do not follow
-    // verilator lint_off UNUSEDSIGNAL
-    logic [PAGE_CNT_W-1:0] free_pages;
-    logic init_done;
-    tg_ibm_evt_t ibm_stat_evt;
-    // verilator lint_on UNUSEDSIGNAL
+    // An ingress that receives nothing never requests, is never granted and
+    // drives no beat, so only the sending ports get a source and a buffer
+    // manager. This keeps the idle managers' state out of every proof.
+    if (port < ACTIVE_PORTS) begin : g_sending
+      logic rx_beat_valid;
+      tg_beat_t rx_beat;
+      logic [CYCLE_W-1:0] rx_sof_cycle;
+      tg_fwd_t fwd;
+      // Outputs that the proofs do not follow
+      // verilator lint_off UNUSEDSIGNAL
+      logic [PAGE_CNT_W-1:0] free_pages;
+      logic init_done;
+      tg_ibm_evt_t ibm_stat_evt;
+      logic [NUM_XPORTS-1:0] ibm_busy_map;
+      // verilator lint_on UNUSEDSIGNAL
 
-    tg_formal_source #(
-        .PORT (port),
-        .SEQ_W(SEQ_W)
-    ) u_source (
-        .clk(clk),
-        .rst_n(rst_n),
-        .speed(speed_q[port]),
-        .mtu(mtu_q[port]),
-        .cycle_now(cycle_q),
-        .phase(rx_phase_q[port]),
-        .any_start(any_start[port] && (port < ACTIVE_PORTS)),
-        .any_end(any_end[port]),
-        .any_nbytes(any_nbytes[port]),
-        .any_err(any_err[port]),
-        .any_sof_delay(any_sof_delay[port]),
-        .any_fwd(any_fwd[port]),
-        .any_final(any_final[port]),
-        .any_drop(any_drop[port]),
-        .any_mc_class(any_mc_class[port]),
-        .any_port_map(any_port_map[port]),
-        .rx_beat_valid(rx_beat_valid),
-        .rx_beat(rx_beat),
-        .rx_sof_cycle(rx_sof_cycle),
-        .fwd(fwd),
-        .frame_seq(frame_seq[port]),
-        .frame_last(frame_last[port]),
-        .frame_words(frame_words[port]),
-        .frame_decision(frame_decision[port]),
-        .frame_mc_class(frame_mc_class[port])
-    );
+      tg_formal_source #(
+          .PORT (port),
+          .SEQ_W(SEQ_W)
+      ) u_source (
+          .clk(clk),
+          .rst_n(rst_n),
+          .speed(speed_q[port]),
+          .mtu(mtu_q[port]),
+          .cycle_now(cycle_q),
+          .phase(rx_phase_q[port]),
+          .any_start(any_start[port]),
+          .any_end(any_end[port]),
+          .any_nbytes(any_nbytes[port]),
+          .any_err(any_err[port]),
+          .any_sof_delay(any_sof_delay[port]),
+          .any_fwd(any_fwd[port]),
+          .any_final(any_final[port]),
+          .any_drop(any_drop[port]),
+          .any_mc_class(any_mc_class[port]),
+          .any_port_map(any_port_map[port]),
+          .rx_beat_valid(rx_beat_valid),
+          .rx_beat(rx_beat),
+          .rx_sof_cycle(rx_sof_cycle),
+          .fwd(fwd),
+          .frame_seq(frame_seq[port]),
+          .frame_last(frame_last[port]),
+          .frame_words(frame_words[port]),
+          .frame_decision(frame_decision[port]),
+          .frame_mc_class(frame_mc_class[port])
+      );
 
-    tg_ibm #(
-        .PORT(port)
-    ) u_ibm (
-        .clk(clk),
-        .rst_n(rst_n),
-        .ctl(port_ctl),
-        .cfg(port_cfg[port]),
-        .global_cfg(global_cfg),
-        .egress_fast_map(egress_fast_map),
-        .egress_enable_map(egress_enable_map),
-        .rx_beat_valid(rx_beat_valid),
-        .rx_beat(rx_beat),
-        .rx_sof_cycle(rx_sof_cycle),
-        .fwd(fwd),
-        .ibm_arb_fast_req(ibm_arb_fast_req[port]),
-        .ibm_arb_req(ibm_arb_req[port]),
-        .arb_ibm_grant(arb_ibm_grant[port]),
-        .ibm_arb_release(ibm_arb_release[port]),
-        .ibm_xbar_beat(ibm_xbar_beat[port]),
-        .egress_room_map(egress_room_map),
-        .free_pages(free_pages),
-        .init_done(init_done),
-        .ibm_stat_evt(ibm_stat_evt)
-    );
+      tg_ibm #(
+          .PORT(port)
+      ) u_ibm (
+          .clk(clk),
+          .rst_n(rst_n),
+          .ctl(port_ctl),
+          .cfg(port_cfg[port]),
+          .global_cfg(global_cfg),
+          .egress_fast_map(egress_fast_map),
+          .egress_enable_map(egress_enable_map),
+          .rx_beat_valid(rx_beat_valid),
+          .rx_beat(rx_beat),
+          .rx_sof_cycle(rx_sof_cycle),
+          .fwd(fwd),
+          .ibm_arb_fast_req(ibm_arb_fast_req[port]),
+          .ibm_arb_req(ibm_arb_req[port]),
+          .arb_ibm_grant(arb_ibm_grant[port]),
+          .ibm_arb_release(ibm_arb_release[port]),
+          .ibm_xbar_beat(ibm_xbar_beat[port]),
+          .egress_room_map(egress_room_map),
+          .free_pages(free_pages),
+          .init_done(init_done),
+          .ibm_stat_evt(ibm_stat_evt),
+          .ibm_busy_map(ibm_busy_map)
+      );
+    end else begin : g_quiet
+      assign ibm_arb_fast_req[port] = '0;
+      assign ibm_arb_req[port] = '0;
+      assign ibm_arb_release[port] = '0;
+      assign ibm_xbar_beat[port] = '0;
+      assign frame_seq[port] = '0;
+      assign frame_last[port] = 1'b0;
+      assign frame_words[port] = '0;
+      assign frame_decision[port] = 1'b0;
+      assign frame_mc_class[port] = 1'b0;
+    end
 
     tg_formal_sink u_sink (
         .clk(clk),
@@ -235,6 +257,13 @@ module tg_formal_top
       .arb_egress_launch(arb_egress_launch)
   );
 
+  tg_formal_arb_env u_arb_env (
+      .rst_n(rst_n),
+      .ibm_arb_fast_req(ibm_arb_fast_req),
+      .arb_ibm_grant(arb_ibm_grant),
+      .ibm_arb_release(ibm_arb_release)
+  );
+
   tg_xbar u_xbar (
       .clk(clk),
       .rst_n(rst_n),
@@ -258,69 +287,12 @@ module tg_formal_top
     end
   end
 
-  // Exclusive egress
-  // An egress is owned from its grant until the owning stream is released.
-  logic [NUM_XPORTS-1:0] owned_q;
-  logic [NUM_XPORTS-1:0][PORT_W-1:0] owner_q;
-  logic [NUM_XPORTS-1:0][STREAM_W-1:0] owner_stream_q;
-  logic [NUM_XPORTS-1:0] released;
-  logic [NUM_XPORTS-1:0] granted;
-  logic [NUM_XPORTS-1:0] granted_twice;
-  logic [NUM_XPORTS-1:0][PORT_W-1:0] grant_port;
-  logic [NUM_XPORTS-1:0][STREAM_W-1:0] grant_stream;
-
-  always_comb begin
-    for (int egress = 0; egress < NUM_XPORTS; egress++) begin
-      released[egress] = 1'b0;
-      granted[egress] = 1'b0;
-      granted_twice[egress] = 1'b0;
-      grant_port[egress] = '0;
-      grant_stream[egress] = '0;
-      for (int port = 0; port < NUM_XPORTS; port++) begin
-        if (ibm_arb_release[port].valid && owner_q[egress] == PORT_W'(port) &&
-            owner_stream_q[egress] == ibm_arb_release[port].stream) begin
-          released[egress] = owned_q[egress];
-        end
-        if (arb_ibm_grant[port].valid && arb_ibm_grant[port].port_map[egress]) begin
-          granted_twice[egress] = granted[egress];
-          granted[egress] = 1'b1;
-          grant_port[egress] = PORT_W'(port);
-          grant_stream[egress] = arb_ibm_grant[port].stream;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owned_q <= '0;
-    end else begin
-      for (int egress = 0; egress < NUM_XPORTS; egress++) begin
-        if (granted[egress]) begin
-          owned_q[egress] <= 1'b1;
-          owner_q[egress] <= grant_port[egress];
-          owner_stream_q[egress] <= grant_stream[egress];
-        end else if (released[egress]) begin
-          owned_q[egress] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  for (genvar egress = 0; egress < NUM_XPORTS; egress++) begin : g_exclusive
-    always_comb begin
-      if (rst_n) begin
-        exclusive_one_grant : assert (!granted_twice[egress]);
-        exclusive_free_egress : assert (!(granted[egress] && owned_q[egress] && !released[egress]));
-      end
-    end
-  end
-
   // Whole frames and order at each egress
   logic in_transfer_q[NUM_PORTS];
   logic [PORT_W-1:0] transfer_port_q[NUM_PORTS];
   logic [SEQ_W-1:0] transfer_seq_q[NUM_PORTS];
   logic [COUNT_W-1:0] transfer_words_q[NUM_PORTS];
+  logic transfer_stored_q[NUM_PORTS];
   logic [SEQ_W-1:0] last_seq_q[NUM_PORTS][NUM_PORTS][2];
   logic last_valid_q[NUM_PORTS][NUM_PORTS][2];
 
@@ -365,6 +337,8 @@ module tg_formal_top
       always_comb begin
         if (rst_n) begin
           reach_stored_copy : assert (!(beat.valid && beat.beat.hdr && !beat.cut));
+          reach_stored_end :
+          assert (!(beat.valid && !beat.beat.hdr && beat.beat.eop && transfer_stored_q[egress]));
           reach_second_frame :
           assert (!(beat.valid && beat.beat.hdr && last_valid_q[egress][source][klass]));
         end
@@ -384,6 +358,7 @@ module tg_formal_top
           transfer_port_q[egress] <= beat.src_port;
           transfer_seq_q[egress] <= beat_seq;
           transfer_words_q[egress] <= '0;
+          transfer_stored_q[egress] <= !beat.cut;
           last_seq_q[egress][source][klass] <= beat_seq;
           last_valid_q[egress][source][klass] <= 1'b1;
         end else begin

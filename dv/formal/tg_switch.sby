@@ -1,16 +1,16 @@
 # Proofs of the switching subsystem on the 4-port build with 8 pages a port.
 # Each task keeps the assertions of one property and removes the rest. The
 # harness is read and narrowed once by run_formal.py into the model below.
-# No task may run deeper than 64 steps, the rows kept by the RAM models.
+# No task may run deeper than 32 steps, the rows kept by the RAM models.
 # The reach tasks each keep one assertion that must fail within the depth,
 # which shows that the case behind a property above can happen there.
 
 [tasks]
 pages
-exclusive
 whole
 order
 underrun
+env
 reach_stored
 reach_second
 reach_cut_end
@@ -19,12 +19,12 @@ reach_quiet
 [options]
 mode bmc
 pages: depth 26
-exclusive: depth 26
-underrun: depth 20
-whole: depth 21
-order: depth 22
+whole: depth 22
+order: depth 24
+underrun: depth 22
+env: depth 26
 reach_stored: depth 26
-reach_second: depth 26
+reach_second: depth 24
 reach_cut_end: depth 26
 reach_quiet: depth 26
 multiclock off
@@ -36,10 +36,10 @@ abc bmc3
 [script]
 read_rtlil tg_formal_top.il
 pages: chformal -assert -remove t:$check c:*.pages_* %d
-exclusive: chformal -assert -remove t:$check c:*.exclusive_* %d
 whole: chformal -assert -remove t:$check c:*.whole_* %d
 order: chformal -assert -remove t:$check c:*.order_* %d
 underrun: chformal -assert -remove t:$check c:*.underrun_* %d
+env: chformal -assert -remove t:$check c:*.env_* %d
 reach_stored: chformal -assert -remove t:$check c:*.reach_stored_copy %d
 reach_second: chformal -assert -remove t:$check c:*.reach_second_frame %d
 reach_cut_end: chformal -assert -remove t:$check c:*.reach_cut_through_end %d
