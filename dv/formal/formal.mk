@@ -1,8 +1,10 @@
 # Proofs on the 4-port build with 8 pages a port, included by the Makefile
 #
 # Each property is one task of a proof file, and the tasks run in parallel.
-# The target prints one line per property (proved, bounded to depth N or
-# failed) and a closing count, and fails on any failure, error or time-out.
+# The target prints one line per task (proved, bounded to depth N, reached or
+# failed) and a closing count, and fails on any failure, error or time-out. A
+# counterexample of a task listed in dv/known_issues.txt is reported but does
+# not fail the target.
 
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_JOBS ?= 6
