@@ -860,13 +860,17 @@ Proofs
 ~~~~~~
 
 The proofs run on the 4-port build with 8 pages per port (``make formal``, with
-SymbiYosys). The harness ``dv/formal/tg_formal_top.sv`` holds the buffer
-managers of the four line ports, the arbiter, the crossbar and the four egress
-FIFOs, all as they are in ``rtl/``. Around them sit a source per ingress, which
-plays the receive stream and the forwarding result from free inputs, and a sink
-per egress, which drains the egress FIFO the way the editor and framer do. The
-source writes a 4-bit sequence number into the low data bits of every beat of a
-frame, so that the checks at the crossbar outputs can tell each copy's frame.
+SymbiYosys). There are two harnesses. The switch harness
+``dv/formal/tg_formal_top.sv`` holds the buffer managers of the sending ports,
+the arbiter, the crossbar and the four egress FIFOs, all as they are in
+``rtl/``. Around them sit a source per sending ingress, which plays the receive
+stream and the forwarding result from free inputs, and a sink per egress, which
+drains the egress FIFO the way the editor and framer do. The source writes a
+4-bit sequence number into the low data bits of every beat of a frame, so that
+the checks at the crossbar outputs can tell each copy's frame. The arbiter
+harness ``dv/formal/tg_formal_arb_top.sv`` holds the arbiter alone, with free
+requests, releases and egress state, which is small enough for proofs without
+a depth limit.
 
 Each property is written twice. The harness form is a set of immediate
 assertions with the ghost state it needs, because the proof flow reads no
@@ -890,27 +894,29 @@ data.
      - bounded, depth 26
      - ``tg_page_life_chk``
    * - no egress takes two sources in a cycle
-     - ``exclusive_*``
-     - bounded, depth 26
+     - ``exclusive_*`` (``tg_formal_exclusive``, bound in the arbiter)
+     - proved, arbiter alone
      - ``tg_transfer_chk`` (``a_one_grant_per_egress``,
        ``a_grant_free_egress``)
    * - every granted frame leaves whole
      - ``whole_*``
-     - bounded, depth 21
+     - bounded, depth 22, and depth 32 with every port at 25G and in
+       store-and-forward mode
      - ``tg_transfer_chk`` (``a_header_starts_transfer`` to
        ``a_transfer_ends``)
    * - order holds per ingress, egress and class
      - ``order_per_class``
-     - bounded, depth 22
+     - bounded, depth 24
      - ``tg_transfer_chk`` (``a_order_per_class``)
    * - a cut-through frame never underruns its egress
      - ``underrun_cut_through``
-     - bounded, depth 20
+     - bounded, depth 22, which holds fast-path copies only
      - ``tg_underrun_chk``
    * - a queue head is granted within the bound of rounds in the interface
        specification
      - ``round_*`` (``tg_formal_rounds``, bound in the arbiter)
-     - bounded, depth 32 (arbiter alone)
+     - rounds proved, egress share failed at step 29 (known issue), both on
+       the arbiter alone
      - ``tg_arbiter_chk`` (``a_round_bound``, ``a_egress_bound``)
 
 A page is owned from the pop that takes it off the free list to the push that
@@ -924,32 +930,53 @@ flushes the queues one head at a time without a request, which the harness
 never does.
 
 An egress is owned from its grant until the owning stream is released. A grant
-of an owned egress, or two grants of one egress in a cycle, fails. At each
-egress a transfer must start with a header beat, and every later beat must come
-from the same ingress and frame until an end beat, after exactly as many data
-words as the ingress received. Order is checked at each header beat. The
-frame's sequence number must be newer than that of the last frame of the same
-ingress and class at that egress.
+of an owned egress, or two grants of one egress in a cycle, fails. The checker
+is bound into the arbiter, so it runs in both harnesses, and it also asserts
+what makes the property inductive: the owner is the egress's connection in the
+arbiter, an owned egress is busy there and its stream is busy at its ingress,
+and each egress's registered round-robin grant names at most one ingress. PDR
+proves all of these together.
+
+At each egress a transfer must start with a header beat, and every later beat
+must come from the same ingress and frame until an end beat, after exactly as
+many data words as the ingress received. Order is checked at each header beat.
+The frame's sequence number must be newer than that of the last frame of the
+same ingress and class at that egress.
 
 The sink launches a fast-path copy at the first strobe at or after its SOF
-cycle plus L_launch, as the framer does, and any other copy once its end or
-the prefill is in the FIFO. It then takes the header at the launch strobe and a
-word at each later strobe. A strobe that finds the FIFO empty inside a copy
-launched before its end is an underrun. In simulation the same property is the
-framer's: inside a frame, every strobe must find a word loaded.
+cycle plus L_launch, as the framer does, and any other copy once its end, or
+its prefill count of data words behind the header, is in the FIFO. It then
+takes the header at the launch strobe and a word at each later strobe. A strobe
+that finds the FIFO empty inside a copy launched before its end is an underrun.
+In simulation the same property is the framer's: inside a frame, every strobe
+must find a word loaded.
 
-The round bound is checked on the arbiter alone, in ``tg_formal_arb_top.sv``,
-against the watch and reservation that the arbiter keeps per ingress. A copy
-waits from the cycle after the arbiter first sees its request, with both ports
-enabled, until its normal grant, or until the request drops. While it waits its
-ingress starts at most 2 x 4 watches (rounds), and from the first cycle its
-reservation is ready until its grant, its egress is granted to other ingresses
-at most 5 times, the fast path included.
+The round bound is checked on the arbiter alone against the watch and
+reservation that the arbiter keeps per ingress. A copy waits from the cycle
+after the arbiter first sees its request, with both ports enabled, until its
+normal grant, or until the request drops. While it waits its ingress starts at
+most 2 x 4 watches (rounds), and from the first cycle its reservation is ready
+until its grant, its egress is granted to other ingresses at most 5 times, the
+fast path included. The first half is proved by induction with one more
+assertion, that the watches counted plus the distance from the ingress's slot
+pointer to the copy's own slot stay below 8 until the copy is watched. Every
+watch of another slot moves the pointer at least one slot nearer, which is why
+this holds. The second half fails at step 29, with the egress granted to other
+ingresses 6 times after a reservation that was ready for one cycle and then
+lost its stream. This is listed as a known issue.
+
+The arbiter harness takes two rules of the buffer managers for granted
+(``tg_formal_arb_env``): a stream is never released in the cycle of its grant,
+and a fast request names only line ports other than its own. The switch
+harness asserts the same rules of the real buffer managers in the ``env``
+task, so the arbiter proofs hold for the switch as far as that task reaches.
+Note that a buffer manager may release a stream in the cycle after its grant,
+when the grant finds its queue head gone and the stream is empty.
 
 Abstractions
 ^^^^^^^^^^^^
 
-Every abstraction of the harness is listed here. Anything not named is the
+Every abstraction of the harnesses is listed here. Anything not named is the
 design as it is.
 
 .. list-table::
@@ -962,31 +989,37 @@ design as it is.
      - A frame is a header beat and 1 to MTU / 16 data beats, each data beat
        on a cycle of the ingress valid pattern. A header follows at least one
        pattern cycle after the previous frame's end. The byte count, error flag
-       and start of the next frame are chosen freely. A frame under 64 bytes carries
-       the error flag, as the receive MAC marks runts. The header comes 1 to 3
-       cycles after the SOF cycle it carries and the first data word by cycle 5.
+       and start of the next frame are chosen freely. A frame under 64 bytes
+       carries the error flag, as the receive MAC marks runts. The header comes
+       1 to 3 cycles after the SOF cycle it carries and the first data word by
+       cycle 5.
    * - lookup result
      - The first result of a frame comes 7 or 8 cycles after its SOF and after
        its first data word, as the top-level runs show. At 25G it is final. At
        10G it is the early decision unless the frame has been parsed, and the
        final one comes 2 or 3 cycles after the parser is done, at the third
-       data word or the end. Port maps, class, drop and the other
-       fields are free, except that the class of the two results agrees, the
-       map never names the ingress itself or the CPU port, and a dropped frame
-       has an empty map.
+       data word or the end. Port maps, class, drop and the other fields are
+       free, except that the class of the two results agrees, the map never
+       names the ingress itself or the CPU port, and a dropped frame has an
+       empty map.
    * - PCS strobe patterns
      - Each port runs the pattern of the testbench's PCS models, 8 valid
-       cycles in 33 at 10G and 20 in 33 at 25G, from a free phase. Receive and
+       cycles in 33 at 10G and 20 in 33 at 25G, from a free phase
+       (``tg_formal_pattern``, shared by source and sink). Receive and
        transmit phases are free and independent.
    * - settings
      - Speed, cut-through mode and MTU (64 to 9,216) of each port and
        ``CUT_WORDS`` (1 or more) are free at reset and then held. Every port is
-       enabled and out of soft reset.
-   * - active ingresses
-     - Only ports 0 and 1 receive frames (``TG_FORMAL_ACTIVE_PORTS``), so that
-       the proofs reach the depth at which stored copies and second frames
-       arrive. Ports 2 and 3 take part as egresses only. Two sources are
-       enough for every property, because each compares the copies of one
+       enabled and out of soft reset. The tasks of ``tg_switch_stored.sby``
+       set every port to 25G and store-and-forward (``ALL_25G`` and
+       ``ALL_STORE_AND_FORWARD``), so that every copy is read from the buffer.
+       This makes the end of a stored copy cheap enough to reach.
+   * - sending ingresses
+     - Only ports 0 and 1 receive frames (``ACTIVE_PORTS``), and only they
+       have a source and a buffer manager. Ports 2 and 3 take part as egresses
+       only, and their crossbar inputs and requests are tied to zero, which is
+       what a buffer manager drives while it receives nothing. Two sources
+       are enough for every property, because each compares the copies of one
        ingress, or two ingresses meeting at one egress.
    * - CPU port
      - The CPU ingress sends nothing, and the CPU egress is disabled, so no
@@ -997,43 +1030,84 @@ design as it is.
    * - frame data
      - Only the 4 low data bits of a word are kept, in the sequence number,
        and every other data bit is written as zero. The RAM models in
-       ``dv/formal/ram`` store the sideband and those 4 bits and read zero for
-       the rest, which is exactly what the buffer and egress FIFO RAMs would
-       return, because no property reads a word that was not written.
+       ``dv/formal/ram`` store the sideband and those 4 bits of a data word
+       and read zero for the rest, which is exactly what the buffer and egress
+       FIFO RAMs would return, because no property reads a word that was not
+       written. A RAM narrower than a data word, such as the buffer manager's
+       frame information, keeps every bit.
    * - RAM depth
-     - A RAM deeper than 64 rows (the egress FIFO's) keeps 64 rows, addressed
-       modulo 64. This is exact in every proof up to 64 cycles deep, because
-       no more than 64 words can be written in that time.
+     - A RAM deeper than 32 rows keeps 32 rows, addressed modulo 32. In the
+       4-port build that is only the egress FIFO, whose write address steps by
+       one from zero, so this is exact in every proof up to 32 steps deep.
    * - arbiter harness
      - Requests, fast requests, releases, egress idle and CPU room are free,
-       except that a stream is released no sooner than two cycles after its
-       grant and a granted request stays low for two cycles, which is how
-       soon a buffer manager's head can leave and return.
+       except for the two rules of ``tg_formal_arb_env`` above.
 
 Depth and reach
 ^^^^^^^^^^^^^^^
 
-Every proof is a bounded one, run with ABC's ``bmc3``. An attempt at an
-unbounded proof of the round bound with ``pdr`` had not closed after twelve
-minutes, and induction on the whole harness is out of reach at this size.
+The proofs on the arbiter alone are unbounded, apart from its egress share of
+the round bound, which is checked to 32 steps. The switch harness keeps only 32
+rows of the egress FIFO and its state is far too large for induction, so its
+proofs are bounded, run with ABC's ``bmc3``.
+
 Reset takes the first two cycles and the free-list sweep eight more. A copy on
 the fast path reaches its egress FIFO about ten cycles after its header, and a
 stored one, which waits for admission after the sweep, its final decision, the
 arbiter's three stages and the read, some 24 cycles after reset. The reach
-tasks below find the first copy read from the buffer at step 24, a second
-frame of one ingress and class at one egress at step 20, and an ingress quiet
-after using pages at step 23. Pages and exclusive ownership run to 26 steps,
-past all three. Order runs to 22, past the second frame. The whole-frame check
-runs to 21 and the underrun check to 20, the most that fitted the time limit
-on a loaded machine, so they see fast-path and cut-through copies but no copy
-read from the buffer. None of the proofs hold a long frame, a full buffer or a long
-queue, which are left to the simulations. The round bound runs to 32 cycles. No
-reach task shows that 2 x 4 watches of one ingress fit in them, so that check
-may stop short of the bound.
+tasks below place these cases. A depth that passes a reach step covers that
+case, with every other behaviour of the harness up to the same cycle.
 
-A bounded proof says little if its cases never happen within the depth. Four
-reach tasks each keep one assertion that states the opposite of a case, and
-pass only when it fails within the depth:
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - task
+     - depth
+     - why that depth
+   * - ``pages``
+     - 26
+     - past an ingress going quiet after using pages (step 23) and the first
+       copy read from the buffer (step 24), so pages are taken, returned after
+       a read and checked for a leak
+   * - ``whole``
+     - 22
+     - past the end of a cut-through copy (step 15) and a second frame at one
+       egress (step 21). The first copy read from the buffer comes at step
+       24, which is left to ``whole_stored``.
+   * - ``whole_stored``
+     - 32
+     - past the end of the first copy read from the buffer (step 30 with
+       these settings), and the most that the RAM models allow
+   * - ``order``
+     - 24
+     - past the second frame of one ingress and class at one egress (step 21)
+   * - ``underrun``
+     - 22
+     - past the end of a cut-through copy (step 15). A copy read from the
+       buffer is never launched before its end within 32 steps, as explained
+       below.
+   * - ``env``
+     - 26
+     - past the first copy read from the buffer (step 24), whose stream is
+       released after a read
+   * - ``round_egress``
+     - 32
+     - the depth of the earlier bounded check. It fails at step 29 with six
+       passes of one egress.
+
+None of the proofs hold a long frame, a full buffer or a long queue, which are
+left to the simulations. This also keeps the underrun check away from copies
+read from the buffer. Such a copy launches before its end only when the frame
+is longer than its prefill count, which the reader sets from the ingress MTU.
+For 25G to 25G the count is three quarters of the MTU in words plus 8, so the
+frame must be over 32 words and takes over 50 cycles to arrive. At 10G, and
+from 25G to 10G, it takes about 40 cycles or more. Every cut-through copy that
+the underrun check sees within 32 steps is therefore on the fast path.
+
+A bounded proof says little if its cases never happen within the depth. Each
+reach task keeps one assertion that states the opposite of a case, and passes
+only when it fails within the depth:
 
 .. list-table::
    :header-rows: 1
@@ -1043,6 +1117,9 @@ pass only when it fails within the depth:
      - case
    * - ``reach_stored``
      - a copy read from the buffer reaches an egress
+   * - ``reach_stored_end``
+     - a copy read from the buffer leaves to its end beat, with every port at
+       25G and in store-and-forward mode
    * - ``reach_second``
      - a second frame of one ingress and class reaches an egress that has
        seen the first, so the order check compares two frames
@@ -1055,53 +1132,57 @@ pass only when it fails within the depth:
 Results
 ^^^^^^^
 
-These are the results of one run of ``make formal`` on this tree, on a shared
-machine with a load of 40 to 50, where the run took 32 minutes and the
-preparation of each task up to seven minutes instead of about one.
+These are the results of the last run of ``make formal`` on this tree. It took
+4 minutes 10 seconds of wall time, six tasks at a time, on the shared 8-core
+machine with a load of about 12, and its largest process used 0.7 GB. The
+time of each task includes the preparation of its model.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 48 30
+   :widths: 22 58 20
 
    * - task
      - result
-     - note
+     - time (s)
+   * - ``exclusive``
+     - proved (PDR, arbiter alone)
+     - 13
+   * - ``round``
+     - proved (induction, arbiter alone)
+     - 8
+   * - ``round_egress``
+     - failed at step 29, listed as a known issue
+     - 52
    * - ``pages``
      - bounded to depth 26, no failure
-     -
-   * - ``exclusive``
+     - 60
+   * - ``env``
      - bounded to depth 26, no failure
-     -
+     - 79
    * - ``whole``
-     - counted as failed, time-out
-     - the task's own log ends with a pass at depth 21, seconds after the
-       25-minute limit of that run. No copy read from the buffer is within
-       the depth.
-   * - ``order``
      - bounded to depth 22, no failure
-     -
+     - 176
+   * - ``whole_stored``
+     - bounded to depth 32, no failure
+     - 207
+   * - ``order``
+     - bounded to depth 24, no failure
+     - 235
    * - ``underrun``
-     - bounded to depth 20, no failure
-     -
-   * - ``round``
-     - fails to elaborate
-     - the arbiter on this tree has no reservation, so the bound's signals do
-       not exist here
+     - bounded to depth 22, no failure
+     - 215
    * - ``reach_stored``
      - reached at step 24
-     -
+     - 35
+   * - ``reach_stored_end``
+     - reached at step 30
+     - 49
    * - ``reach_second``
-     - reached at step 20
-     -
+     - reached at step 21
+     - 44
    * - ``reach_cut_end``
-     - reached at step 14
-     -
+     - reached at step 15
+     - 40
    * - ``reach_quiet``
      - reached at step 23
-     -
-
-The round bound was also run against the arbiter with the reservation, as it
-stood in development. Under its first definition the egress part failed at
-step 30, with a reserved copy of the CPU ingress passed five times. Under the
-revised definition described above no failure was found up to step 25 before
-the run reached its time limit, so that check is not complete.
+     - 34
