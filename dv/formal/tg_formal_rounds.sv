@@ -103,22 +103,22 @@ module tg_formal_rounds
     localparam int unsigned SLOTS = 2 * NUM_PORTS;
     localparam int unsigned SLOT_W = $clog2(SLOTS);
 
-    logic [SLOTS-1:0] slot_request_q;
-    logic [SLOT_W-1:0] slot_pointer_q;
-    logic watch_valid_q;
-    logic [NUM_XPORTS-1:0] reserve_map_q;
+    logic [SLOTS-1:0] slot_request;
+    logic [SLOT_W-1:0] slot_pointer;
+    logic watching;
+    logic [NUM_XPORTS-1:0] watch_map;
 
-    assign slot_request_q = u_request.g_ingress[i].slot_request_q;
-    assign slot_pointer_q = u_request.g_ingress[i].slot_pointer_q;
-    assign watch_valid_q  = u_request.watch_valid_q[i];
-    assign reserve_map_q  = u_request.reserve_map_q[i];
+    assign slot_request = u_request.g_ingress[i].slot_request_q;
+    assign slot_pointer = u_request.g_ingress[i].slot_pointer_q;
+    assign watching = u_request.watch_valid_q[i];
+    assign watch_map = reserve_map_q[i];
 
     always_comb begin
       if (rst_n) begin
         round_state_watch_map :
-        assert (watch_valid_q ? ((reserve_map_q & (reserve_map_q - 1'b1)) == '0 &&
-                                 reserve_map_q[NUM_XPORTS-1:NUM_PORTS] == '0 &&
-                                 reserve_map_q != '0) : reserve_map_q == '0);
+        assert (watching ? ((watch_map & (watch_map - 1'b1)) == '0 &&
+                            watch_map[NUM_XPORTS-1:NUM_PORTS] == '0 && watch_map != '0) :
+                    watch_map == '0);
       end
     end
 
@@ -128,12 +128,12 @@ module tg_formal_rounds
         logic watched;
         logic [SLOT_W-1:0] distance;
 
-        assign watched  = watch_valid_q && reserve_map_q[e] && (reserve_mc_q[i] == 1'(c));
-        assign distance = SLOT_W'(SLOT) - slot_pointer_q;
+        assign watched  = watching && watch_map[e] && (reserve_mc_q[i] == 1'(c));
+        assign distance = SLOT_W'(SLOT) - slot_pointer;
 
         always_comb begin
           if (rst_n) begin
-            round_state_seen : assert (!seen_q[c][i][e] || slot_request_q[SLOT]);
+            round_state_seen : assert (!seen_q[c][i][e] || slot_request[SLOT]);
             round_state_distance :
             assert (watched ||
                     ({1'b0, rounds_q[c][i][e]} + (COUNT_W + 1)'(distance) <
