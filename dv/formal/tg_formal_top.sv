@@ -1,4 +1,4 @@
-// Proof harness: the buffer managers of the line ports, the arbiter, the
+// Proof harness: the buffer managers of the sending ports, the arbiter, the
 // crossbar and the egress FIFOs of the 4-port build. The receive streams,
 // forwarding results and strobe patterns come from free inputs under
 // assumptions, and every frame carries its sequence number in its data bits
@@ -117,7 +117,7 @@ module tg_formal_top
     egress_fast_map[CPU_PORT] = 1'b1;
   end
 
-  // Sources and buffer managers of the line ports; the CPU port sends nothing
+  // Line ports, with the CPU port tied off
   tg_fast_req_t ibm_arb_fast_req[NUM_XPORTS];
   tg_arb_req_t ibm_arb_req[NUM_XPORTS];
   tg_grant_t arb_ibm_grant[NUM_XPORTS];
