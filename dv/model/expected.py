@@ -125,6 +125,11 @@ class Expected:
             return True
         return any(release <= sof < first_poll for release, first_poll in self.init_windows)
 
+    def cut_by_stop(self, port, sof, eof):
+        """A frame still arriving when its port surely stopped ends as bad with a code error."""
+        return any(window_port == port and sof < start and start + 2 <= eof
+                   for window_port, start, _ in self.stopped)
+
     def soft_reset_windows(self, log):
         """(port, start, end) where a port was disabled or in soft reset."""
         windows = []
@@ -287,6 +292,8 @@ class Expected:
             self.results[ident] = {"ignored": True, "error": None, "copies": [], "cpu": None,
                                    "decision_stomps": 0}
             return
+        if self.cut_by_stop(record["port"], sof, eof):
+            record = dict(record, code_error=0)
         window = [done for done, first, last in self.table_windows if first <= sof <= last]
         model = copying.deepcopy(self.switch) if window else None
         try:

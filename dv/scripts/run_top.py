@@ -33,6 +33,9 @@ CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
           "reset_queued_copies", "speed_cut_modes",
           "vlan_settings", "group_rewrite_collide")
 
+# Egress, PTP and time path
+CASES += ("ptp_general", "port_disable_rx")
+
 
 def source_digest(root, file_list):
     """Digest of every testbench and RTL source, so a stale build is never reused."""

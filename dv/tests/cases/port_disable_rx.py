@@ -1,0 +1,84 @@
+"""A port disabled while a frame arrives on it: the frame counts as a code error and its copies end stomped or dropped."""
+
+from common import COUNTERS, SPEED_10G, configure, frame_cycles, new_case, source, station
+from model import packets
+from model import registers as reg
+
+GROUP = 0xE1000020
+# Ingress, egress of its speed (on the fast path) and a faster egress (stored first)
+PATHS = ((0, 1, None), (4, 6, 2))
+SIZE = 1518
+# Cycles after SOF of the disable write, well inside the long frame at either speed
+DISABLE_AT = 60
+DISABLED_FOR = 900
+REPEATS = 2
+
+
+def build(seed):
+    speeds = {port: SPEED_10G for port in range(4, 8)}
+    stimulus, rng = new_case("port_disable_rx", 8, seed, speeds)
+    configure(stimulus)
+    for ingress, same, other in PATHS:
+        stimulus.mc_insert(1, GROUP + ingress, (1 << same) | (1 << (other or same)))
+    stimulus.go()
+
+    tag = 0
+    cycle = 20
+    victims = []
+    for _ in range(REPEATS):
+        for ingress, _, _ in PATHS:
+            speed = stimulus.pcs[ingress]["speed"]
+            group = GROUP + ingress
+            # A good frame first, then the one cut by the disable
+            for _ in range(2):
+                data = packets.multicast_frame(group, source(ingress), SIZE, tag)
+                stimulus.frame(ingress, cycle, data, lane=rng.choice((0, 8)))
+                tag += 1
+                cycle += frame_cycles(SIZE, speed) + 200
+            victims.append(tag - 1)
+            control = reg.port_reg(ingress, reg.PORT_CTRL)
+            cycle -= frame_cycles(SIZE, speed) + 200
+            stimulus.write(control, 0x0, cycle=cycle + DISABLE_AT)
+            # Frames that arrive while the port is disabled are ignored and not counted
+            for size in (64, 300):
+                data = packets.multicast_frame(group, source(ingress), size, tag)
+                stimulus.frame(ingress, cycle + frame_cycles(SIZE, speed) + 100, data)
+                tag += 1
+            stimulus.write(control, 0x1, cycle=cycle + DISABLED_FOR + frame_cycles(SIZE, speed))
+            cycle += DISABLED_FOR + frame_cycles(SIZE, speed) + 300
+            # Frames after the restart are forwarded normally
+            for size in (64, 700):
+                data = packets.multicast_frame(group, source(ingress), size, tag)
+                stimulus.frame(ingress, cycle, data, lane=rng.choice((0, 8)))
+                tag += 1
+                cycle += frame_cycles(size, speed) + 200
+    stimulus.notes["disabled_in_frame"] = victims
+    stimulus.read_counters(range(stimulus.num_ports), COUNTERS, cycle=cycle + 3000)
+    return stimulus
+
+
+def check(tally, expected, log, matcher, scenario):
+    """The frame cut by the disable: its copy to the egress of the same speed was on the wire,
+    so it must leave stomped, and its copy to the other speed was still buffered and must never
+    leave."""
+    victims = scenario["notes"]["disabled_in_frame"]
+    sent = {}
+    for frame in log.tx:
+        sent.setdefault(frame.port, []).append(frame)
+    for ident in victims:
+        ingress, sof, _ = log.rx[ident]
+        same, other = next((path[1], path[2]) for path in PATHS if path[0] == ingress)
+        record = expected.frames[ident]
+        head = bytes.fromhex(record["data"])[:100]
+        stops = [start for port, start, _ in expected.stopped if port == ingress and start > sof]
+        tally.check("disable-victim", bool(stops) and stops[0] < log.rx_end.get(ident, 0),
+                    f"frame {ident}: the disable did not land inside the frame")
+        copies = [frame for frame in sent.get(same, []) if frame.data[:100] == head]
+        tally.check("disable-victim", len(copies) == 1 and copies[0].error,
+                    f"frame {ident}: {len(copies)} copies on port {same}, expected one stomped "
+                    f"copy, seen ends {[frame.end for frame in copies]}")
+        if other is None:
+            continue
+        late = [frame for frame in sent.get(other, []) if frame.data[:100] == head]
+        tally.check("disable-victim", not late, f"frame {ident}: {len(late)} copies left port "
+                    f"{other} from the buffer")
