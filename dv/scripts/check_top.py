@@ -250,6 +250,103 @@ def check_wire(tally, expected, log):
         tally.check("protocol", False, f"{kind} violation {' '.join(values)}")
 
 
+# Prefill factor k of the interface's prefill rule, by ingress and egress speed
+PREFILL_FACTOR = {(tb.SPEED_25G, tb.SPEED_25G): 12, (tb.SPEED_25G, tb.SPEED_10G): 10,
+                  (tb.SPEED_10G, tb.SPEED_25G): 7, (tb.SPEED_10G, tb.SPEED_10G): 1}
+PREFILL_CAP = 448
+# Cycles allowed for a waiting copy's grant, and for its first word to reach the framer
+READY_GRANT = 32
+READY_FRAMER = 8
+# Cycles before the frame ahead in which the ready copy's ingress must have sent to no other egress
+READY_WINDOW = 3000
+
+
+def prefill_words(copy, words):
+    whole = (copy.ingress_mtu + 31) >> 4
+    factor = PREFILL_FACTOR[(copy.ingress_speed, copy.egress_speed)]
+    return min(words, whole, ((whole * factor + 15) >> 4) + 8, PREFILL_CAP)
+
+
+def strobe_after(cycle, count, speed, phase):
+    """Cycle of the count-th strobe after the strobe in the given cycle."""
+    while count:
+        cycle += 1
+        count -= tb.pattern_valid(cycle, speed, phase)
+    return cycle
+
+
+def allowed_gaps(end_lane, deficit, lane8_only):
+    """Gaps that the second gap rule allows after a /T/ in end_lane, for a frame that is ready.
+
+    A frame read from the buffer may also take lane 8 when the shortest gap puts /S/ in lane 0.
+    """
+    starts = [start for start in range(8, 72, 8) if start > end_lane
+              and start - end_lane >= deficit + 5 and (start % 16 == 8 or not lane8_only)]
+    shortest = starts[0] - end_lane
+    if (end_lane + shortest) % 16 == 0 and not lane8_only:
+        return (shortest, shortest + 8)
+    return (shortest,)
+
+
+def check_ready_gaps(tally, expected, log, matcher, scenario):
+    """Gaps before copies that must be ready in the egress when the frame ahead ends.
+
+    Readiness is not seen at the pins, so this takes only copies read from the buffer that
+    the model knows to be whole in the egress FIFO in time: the copy was received whole, its
+    ingress sent to no other egress for a while, so it had a free stream, and it was then read
+    at no less than the egress line rate while the frame ahead still had its own prefill left
+    to send.
+    """
+    tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
+    changed = {command[3] for command in scenario["commands"] if command[0] == "speed"}
+    copies = {id(frame): copy for copy, frame in matcher.matched}
+    # Egresses of every frame of each ingress by SOF, so that a copy whose ingress also
+    # reads copies for other egresses (and may have no free stream) is left out
+    sent_to = {}
+    for copy in expected.copies:
+        sent_to.setdefault(copy.ingress, []).append((copy.sof_cycle, copy.egress))
+    deficits = {}
+    previous = {}
+    for frame in log.tx:
+        ahead = previous.get(frame.port)
+        previous[frame.port] = frame
+        if frame.broken or ahead is None or reset_between(expected, frame.port, ahead.cycle,
+                                                          frame.cycle):
+            deficits[frame.port] = 0
+            continue
+        before = deficits.get(frame.port, 0)
+        deficits[frame.port] = max(0, before + 12 - frame.gap)
+        copy, ahead_copy = copies.get(id(frame)), copies.get(id(ahead))
+        if (copy is None or ahead_copy is None or frame.error or ahead.error
+                or frame.port in changed or copy.ingress >= expected.num_ports
+                or ahead_copy.ingress >= expected.num_ports or copy.fixed_cycle is not None
+                or ahead_copy.fixed_cycle is not None or copy.loose or copy.cut_ok):
+            continue
+        speed = copy.egress_speed
+        rate = tb.bytes_per_cycle(speed)
+        end_position = ahead.lane + 8 + len(ahead.data)
+        end_cycle = strobe_after(ahead.cycle, end_position // 16, speed, tx_phase[frame.port])
+        words = -(-(len(frame.data) + 16) // 16)
+        ahead_words = -(-(len(ahead.data) + 16) // 16)
+        read = words * 16 / rate
+        held = prefill_words(ahead_copy, ahead_words) * 16 / rate
+        arrived = log.rx_end.get(copy.frame_id)
+        if (arrived is None or held < READY_GRANT + read + READY_FRAMER
+                or arrived + READY_GRANT + read + READY_FRAMER > end_cycle):
+            continue
+        if any(ahead.cycle - READY_WINDOW <= sof <= frame.cycle and egress != frame.port
+               for sof, egress in sent_to[copy.ingress]):
+            continue
+        parsed = eth.Parsed(frame.data)
+        lane8_only = (speed == tb.SPEED_25G and copy.ptp and parsed.ptp_event
+                      and parsed.udp_offset is None)
+        allowed = allowed_gaps(end_position % 16, before, lane8_only)
+        tally.check("gap-ready", frame.gap in allowed,
+                    f"port {frame.port} cycle {frame.cycle}: gap {frame.gap} bytes after a /T/ "
+                    f"in lane {end_position % 16} with deficit {before}, allowed {allowed} for "
+                    f"frame {copy.frame_id}, whole at its ingress since cycle {arrived}")
+
+
 def check_cpu(tally, expected, log):
     queues = {}
     for copy in expected.cpu_copies:
@@ -629,6 +726,7 @@ def main():
     check_time(tally, expected, log)
     matcher, latencies = check_frames(tally, expected, log)
     check_wire(tally, expected, log)
+    check_ready_gaps(tally, expected, log, matcher, scenario)
     check_udp(tally, matcher)
     check_tshark(tally, matcher, args.folder)
     check_sweep(tally, expected, log, matcher, scenario)

@@ -34,7 +34,8 @@ CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
           "vlan_settings", "group_rewrite_collide")
 
 # Egress, PTP and time path
-CASES += ("ptp_general", "port_disable_rx", "bad_fcs_fast_phases", "ptp_sync_rate")
+CASES += ("ptp_general", "port_disable_rx", "bad_fcs_fast_phases", "ptp_sync_rate",
+          "gap_ready")
 
 
 def source_digest(root, file_list):
