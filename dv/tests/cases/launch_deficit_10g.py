@@ -1,0 +1,110 @@
+"""A 10G fast-path launch right after a frame that left the egress with a deficit of 7.
+
+Two stored frames leave back to back so that the second one starts after the
+shortest gap and the deficit becomes 7. A 64-byte frame from another ingress
+then asks for the same egress on the fast path, with its SOF swept cycle by
+cycle so that the stored frame's /T/ falls in every lane and strobe around
+the launch strobe. Where that /T/ is in lanes 13 to 15 of the word taken at
+the strobe before the launch strobe, a start in lane 8 of the launch word
+would leave a gap of 9 to 11 bytes, under the 12 that the deficit needs.
+"""
+
+from common import SPEED_10G, configure, new_case, source, station
+from model import packets
+from model import timebase as tb
+
+# Stored ingress, fast-path ingress, egress
+GROUPS = ((0, 1, 2), (3, 4, 5))
+# A first frame whose /T/ is in lane 3 or 11, so the shortest gap after it is 5 bytes
+FIRST = 603
+# Second frame lengths that put its /T/ in lanes 13 to 15 after a start in lane 8 or 0
+SECOND = (77, 78, 79, 69, 70, 71)
+OFFSETS = range(300, 380)
+TRIAL = 560
+LATENCY_LIMIT = 16
+DEFICIT_MAX = 7
+
+
+def build(seed):
+    speeds = {port: SPEED_10G for port in range(8)}
+    stimulus, rng = new_case("launch_deficit_10g", 8, seed, speeds)
+    per_port = {stored: {"cut": 0} for stored, _, _ in GROUPS}
+    configure(stimulus, per_port=per_port)
+    for _, _, egress in GROUPS:
+        stimulus.uc_insert(1, packets.mac_bytes(station(egress)), egress)
+    stimulus.go()
+
+    trials = [(length, offset) for length in SECOND for offset in OFFSETS]
+    fast = []
+    tag = 0
+    for stored, bypass, egress in GROUPS:
+        cycle = 40
+        rng.shuffle(trials)
+        for length, offset in trials:
+            for size in (FIRST, length):
+                data = packets.test_frame(station(egress), source(stored), size, tag)
+                stimulus.frame(stored, cycle, data, lane=0)
+                tag += 1
+            data = packets.test_frame(station(egress), source(bypass), 64, tag)
+            fast.append(stimulus.frame(bypass, cycle + offset, data, lane=rng.choice((0, 8))))
+            tag += 1
+            cycle += TRIAL
+    stimulus.notes["fast_frames"] = fast
+    stimulus.notes["max_cycles"] = 400_000
+    return stimulus
+
+
+def check(tally, expected, log, matcher, scenario):
+    """Each fast-path frame that left within the latency bound left on its launch cycle, and
+    the sweep reached the deficit of 7 with the /T/ in lanes 13 to 15 before a launch."""
+    tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
+    sent = {}
+    for copy, frame in matcher.matched:
+        sent[copy.frame_id] = frame
+    deficit_before = {}
+    deficits = {}
+    previous = {}
+    for frame in log.tx:
+        before = deficits.get(frame.port, 0)
+        deficit_before[id(frame)] = (before, previous.get(frame.port))
+        deficits[frame.port] = max(0, before + 12 - frame.gap)
+        previous[frame.port] = frame
+    outcomes = {"on time": 0, "late": 0, "queued": 0}
+    reached = {"on time": 0, "late": 0, "queued": 0}
+    for ident in scenario["notes"]["fast_frames"]:
+        frame = sent.get(ident)
+        if ident not in log.rx or frame is None:
+            tally.check("launch", False, f"frame {ident} never left")
+            continue
+        _, sof, _ = log.rx[ident]
+        launch = tb.first_strobe(sof + tb.L_LAUNCH[SPEED_10G], SPEED_10G, tx_phase[frame.port])
+        latency = frame.cycle - sof
+        kind = "on time" if frame.cycle == launch else ("late" if latency <= LATENCY_LIMIT
+                                                       else "queued")
+        outcomes[kind] += 1
+        # A copy that left within the bound went on the fast path, so on its launch cycle
+        tally.check("launch", kind != "late", f"frame {ident}: /S/ at {frame.cycle}, SOF {sof}, "
+                    f"launch strobe {launch}")
+        # Where the frame ahead ended just before the launch strobe, with the deficit at 7
+        _, ahead = deficit_before[id(frame)]
+        if ahead is None:
+            continue
+        before_launch = launch - 1
+        while not tb.pattern_valid(before_launch, SPEED_10G, tx_phase[frame.port]):
+            before_launch -= 1
+        end_position = ahead.lane + 8 + len(ahead.data)
+        end_cycle = ahead.cycle
+        for _ in range(end_position // 16):
+            end_cycle += 1
+            while not tb.pattern_valid(end_cycle, SPEED_10G, tx_phase[frame.port]):
+                end_cycle += 1
+        ahead_deficit = deficit_before[id(ahead)][0]
+        ahead_after = max(0, ahead_deficit + 12 - ahead.gap)
+        if (end_cycle == before_launch and end_position % 16 >= 13
+                and ahead_after == DEFICIT_MAX):
+            reached[kind] += 1
+    print(f"fast-path frames: {outcomes}; with the frame ahead ending in lanes 13 to 15 of the "
+          f"word before the launch strobe at a deficit of 7: {reached}")
+    tally.check("launch-reached", sum(reached.values()) > 0,
+                "the sweep never put the frame ahead's /T/ in lanes 13 to 15 before a launch "
+                "at a deficit of 7")
