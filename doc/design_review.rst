@@ -204,7 +204,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - medium
      - None yet. Starting them in lane 0 needs the sum for the departure
        cycle one cycle earlier. Listed as a known issue.
-     - not covered yet
+     - top-level case ``ptp_sync_rate`` (fails, known issue)
    * - 21
      - With the 25G launch at cycle 14, the old correctionField of a 25G UDP
        message reaches the editor at cycle 16 and the checksum word is a cycle
@@ -263,7 +263,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - medium
      - None yet. The launch rule must either count such an egress as busy or
        state the slip.
-     - not covered yet
+     - top-level case ``launch_deficit_10g`` (the design queues the copy)
    * - 27
      - A fast-path copy whose bad FCS is known before its /S/ (a 64-byte bad
        frame at 25G has its verdict by cycle 11 and leaves at 15 or 16) reads
@@ -271,8 +271,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - medium
      - None yet. The interface must say that a copy granted on the fast
        path, or whose read has started, always leaves, stomped if bad.
-     - top-level cases ``bad_fcs_stomp`` and ``bad_fcs_late_copies`` check
-       the stomp, not yet at every phase
+     - top-level cases ``bad_fcs_stomp`` and ``bad_fcs_late_copies``, and
+       ``bad_fcs_fast_phases`` at every strobe phase
    * - 28
      - The 25G bypass budget for the UDP checksum and the tagged
        correctionField has no slack at some strobe phases, and the worst phase
