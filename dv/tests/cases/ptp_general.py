@@ -1,16 +1,25 @@
 """PTP messages that the egress must leave uncorrected, to egresses with correction on and off."""
 
+import os
+import struct
+import subprocess
+import tempfile
+
 from scapy.contrib.ptp_v2 import PTP
 from scapy.layers.inet import IP, UDP
 
 from common import SPEED_10G, configure, frame_cycles, new_case, source
+from model import ethernet as eth
 from model import packets
 
 PTP_GROUP = 0xE0000181
 # Ingress, VID and its two egresses: PTP correction on, then off
 PATHS = ((0, 10, 1, 2), (4, 11, 5, 6))
 # Follow_Up, Delay_Resp, Pdelay_Resp_Follow_Up, Announce, Signaling and Management
-GENERAL_LENGTH = {8: 44, 9: 54, 10: 54, 11: 64, 12: 44, 13: 48}
+GENERAL_LENGTH = {8: 44, 9: 54, 10: 54, 11: 64, 12: 44, 13: 54}
+MANAGEMENT = 13
+# A management TLV (type 1, length 2) asking for NULL_PTP_MANAGEMENT
+NULL_MANAGEMENT = bytes.fromhex("000100020000")
 EVENT_LENGTH = packets.PTP_MESSAGE_LENGTH
 UDP_GENERAL = 320
 
@@ -19,6 +28,8 @@ def message(kind, tag, correction, version=2):
     length = GENERAL_LENGTH.get(kind) or EVENT_LENGTH[kind]
     raw = bytes(PTP(messageType=kind, version=version, messageLength=length,
                     correctionField=correction & 0xFFFFFFFFFFFFFFFF, sequenceId=tag & 0xFFFF))
+    if kind == MANAGEMENT:
+        raw = raw[:48] + bytes(48 - len(raw[:48])) + NULL_MANAGEMENT
     return raw + bytes(length - len(raw))
 
 
@@ -87,3 +98,60 @@ def build(seed):
                     tag += 1
                     cycle += frame_cycles(len(data) + 20, SPEED_10G) + 60
     return stimulus
+
+
+def ptp_offset(frame):
+    """Offset of the PTP header behind Ethernet or UDP/IPv4, tagged or not."""
+    start = 16 if frame[12:14] == b"\x81\x00" else 12
+    if frame[start:start + 2] == b"\x88\xf7":
+        return start + 2
+    return start + 2 + 4 * (frame[start + 2] & 0x0F) + 8
+
+
+def check(tally, expected, log, matcher, scenario):
+    """tshark decodes every copy's messageType, sequenceId and correctionField, and a message
+    the egress must not correct leaves with the correctionField it came in with."""
+    copies = [(copy, frame) for copy, frame in matcher.matched if not frame.error]
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "ptp.pcap")
+        with open(path, "wb") as handle:
+            handle.write(struct.pack("<IHHiIII", 0xA1B2C3D4, 2, 4, 0, 0, 65535, 1))
+            for index, (_, frame) in enumerate(copies):
+                handle.write(struct.pack("<IIII", index, 0, len(frame.data), len(frame.data)))
+                handle.write(frame.data)
+        fields = ("ptp.v2.versionptp", "ptp.v2.messagetype", "ptp.v2.sequenceid",
+                  "ptp.v2.correction.ns", "ptp.v2.correction.subns")
+        command = ["tshark", "-r", path, "-o", "eth.fcs:Always", "-T", "fields",
+                   "-E", "separator=;"]
+        for field in fields:
+            command += ["-e", field]
+        try:
+            result = subprocess.run(command, capture_output=True, text=True, timeout=300)
+        except (OSError, subprocess.TimeoutExpired) as error:
+            tally.check("ptp-fields", False, f"tshark did not run: {error}")
+            return
+    rows = [line.split(";") for line in result.stdout.splitlines()]
+    tally.check("ptp-fields", result.returncode == 0 and len(rows) == len(copies),
+                f"tshark exit {result.returncode}, {len(rows)} rows for {len(copies)} frames")
+    for row, (copy, frame) in zip(rows, copies):
+        original = bytes.fromhex(expected.frames[copy.frame_id]["data"])
+        offset = ptp_offset(original)
+        version = original[offset + 1] & 0x0F
+        kind = original[offset] & 0x0F
+        sequence = struct.unpack_from(">H", original, offset + 30)[0]
+        correction = struct.unpack_from(">q", original, offset + 8)[0]
+        if version != 2 and not any(row):
+            # tshark reads a version 1 message over UDP with its own version 1 fields
+            continue
+        if len(row) != len(fields) or "" in row or int(row[0]) != version:
+            tally.check("ptp-fields", False, f"frame {copy.frame_id}: tshark row {row}")
+            continue
+        tally.check("ptp-fields", (int(row[1], 0), int(row[2], 0)) == (kind, sequence),
+                    f"frame {copy.frame_id} on port {frame.port}: messageType and sequenceId "
+                    f"{row[1]} {row[2]}, sent {kind} {sequence}")
+        corrected = copy.ptp and eth.ptp_correctable(original)
+        if not corrected:
+            decoded = int(row[3]) * 65536 + round(float(row[4]) * 65536)
+            tally.check("ptp-fields", decoded == correction,
+                        f"frame {copy.frame_id} on port {frame.port}: correctionField "
+                        f"{decoded:#x} left the egress, {correction:#x} came in")
