@@ -1,6 +1,7 @@
 """A port disabled while a frame arrives on it: the frame counts as a code error and its copies end stomped or dropped."""
 
 from common import COUNTERS, SPEED_10G, configure, frame_cycles, new_case, source, station
+from model import ethernet as eth
 from model import packets
 from model import registers as reg
 
@@ -77,6 +78,16 @@ def check(tally, expected, log, matcher, scenario):
         tally.check("disable-victim", len(copies) == 1 and copies[0].error,
                     f"frame {ident}: {len(copies)} copies on port {same}, expected one stomped "
                     f"copy, seen ends {[frame.end for frame in copies]}")
+        # The copy cannot have all its bytes, so it ends early with /E/ in lane 0, /T/ in lane 1.
+        # The interface does not say whether an inverted FCS of the bytes sent comes first.
+        body = bytes.fromhex(record["data"])
+        for frame in copies:
+            early = (frame.lane + 8 + len(frame.data)) % 16 == 0 and frame.end == 1
+            sent_bytes = body.startswith(frame.data) or (
+                body.startswith(frame.data[:-4]) and frame.data == eth.stomp(frame.data[:-4]))
+            tally.check("disable-victim", early and sent_bytes,
+                        f"frame {ident}: copy on port {same} of {len(frame.data)} bytes from lane "
+                        f"{frame.lane}, end {frame.end}, the frame's own bytes: {sent_bytes}")
         if other is None:
             continue
         late = [frame for frame in sent.get(other, []) if frame.data[:100] == head]
