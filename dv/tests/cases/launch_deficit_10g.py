@@ -7,6 +7,14 @@ cycle so that the stored frame's /T/ falls in every lane and strobe around
 the launch strobe. Where that /T/ is in lanes 13 to 15 of the word taken at
 the strobe before the launch strobe, a start in lane 8 of the launch word
 would leave a gap of 9 to 11 bytes, under the 12 that the deficit needs.
+
+A copy takes the fast path when the egress is idle at its decision cycle D,
+which at 10G is three cycles after the first receive valid after cycle 0. The
+egress is idle when the strobe that took the word holding the frame ahead's
+/T/ was at D - 2 or earlier, or, for a /T/ in lanes 13 to 15, when the strobe
+after it was. A copy that misses this is queued and never leaves on the
+launch cycle. The fast-path ingresses are the even port of their pair, whose
+other port is silent, so no table-copy wait moves D.
 """
 
 from common import SPEED_10G, configure, new_case, source, station
@@ -14,7 +22,12 @@ from model import packets
 from model import timebase as tb
 
 # Stored ingress, fast-path ingress, egress
-GROUPS = ((0, 1, 2), (3, 4, 5))
+GROUPS = ((0, 2, 1), (4, 6, 5))
+# Receive phases of the fast-path ingresses; the transmit strobes of one speed are aligned
+RX_PHASE = {2: 5, 6: 17}
+TX_PHASE = 3
+DECISION_AFTER_VALID = 3
+IDLE_BEFORE_DECISION = 2
 # A first frame whose /T/ is in lane 3 or 11, so the shortest gap after it is 5 bytes
 FIRST = 603
 # Second frame lengths that put its /T/ in lanes 13 to 15 after a start in lane 8 or 0
@@ -28,6 +41,8 @@ DEFICIT_MAX = 7
 def build(seed):
     speeds = {port: SPEED_10G for port in range(8)}
     stimulus, rng = new_case("launch_deficit_10g", 8, seed, speeds)
+    for port in range(8):
+        stimulus.set_speed(port, SPEED_10G, rx_phase=RX_PHASE.get(port, 0), tx_phase=TX_PHASE)
     per_port = {stored: {"cut": 0} for stored, _, _ in GROUPS}
     configure(stimulus, per_port=per_port)
     for _, _, egress in GROUPS:
@@ -54,10 +69,19 @@ def build(seed):
     return stimulus
 
 
+def strobes_after(cycle, count, phase):
+    for _ in range(count):
+        cycle += 1
+        while not tb.pattern_valid(cycle, SPEED_10G, phase):
+            cycle += 1
+    return cycle
+
+
 def check(tally, expected, log, matcher, scenario):
-    """Each fast-path frame that left within the latency bound left on its launch cycle, and
-    the sweep reached the deficit of 7 with the /T/ in lanes 13 to 15 before a launch."""
+    """Each copy leaves on its launch cycle exactly when the egress was idle at its decision,
+    and the sweep reached the deficit of 7 with the /T/ in lanes 13 to 15 before a launch."""
     tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
+    rx_phase = {int(port): pcs["rx_phase"] for port, pcs in scenario["pcs"].items()}
     sent = {}
     for copy, frame in matcher.matched:
         sent[copy.frame_id] = frame
@@ -76,28 +100,33 @@ def check(tally, expected, log, matcher, scenario):
         if ident not in log.rx or frame is None:
             tally.check("launch", False, f"frame {ident} never left")
             continue
-        _, sof, _ = log.rx[ident]
-        launch = tb.first_strobe(sof + tb.L_LAUNCH[SPEED_10G], SPEED_10G, tx_phase[frame.port])
+        ingress, sof, _ = log.rx[ident]
+        phase = tx_phase[frame.port]
+        launch = tb.first_strobe(sof + tb.L_LAUNCH[SPEED_10G], SPEED_10G, phase)
         latency = frame.cycle - sof
         kind = "on time" if frame.cycle == launch else ("late" if latency <= LATENCY_LIMIT
                                                        else "queued")
         outcomes[kind] += 1
-        # A copy that left within the bound went on the fast path, so on its launch cycle
-        tally.check("launch", kind != "late", f"frame {ident}: /S/ at {frame.cycle}, SOF {sof}, "
-                    f"launch strobe {launch}")
-        # Where the frame ahead ended just before the launch strobe, with the deficit at 7
         _, ahead = deficit_before[id(frame)]
         if ahead is None:
+            tally.check("launch", False, f"frame {ident}: no frame ahead on port {frame.port}")
             continue
-        before_launch = launch - 1
-        while not tb.pattern_valid(before_launch, SPEED_10G, tx_phase[frame.port]):
-            before_launch -= 1
         end_position = ahead.lane + 8 + len(ahead.data)
-        end_cycle = ahead.cycle
-        for _ in range(end_position // 16):
-            end_cycle += 1
-            while not tb.pattern_valid(end_cycle, SPEED_10G, tx_phase[frame.port]):
-                end_cycle += 1
+        end_cycle = strobes_after(ahead.cycle, end_position // 16, phase)
+        settled = strobes_after(end_cycle, 1, phase) if end_position % 16 >= 13 else end_cycle
+        decision = tb.first_strobe(sof + 1, SPEED_10G, rx_phase[ingress]) + DECISION_AFTER_VALID
+        # Every copy to the egress decided before this one must have left, not only the last
+        waiting = [other for copy, other in matcher.matched if copy.egress == frame.port
+                   and copy.sof_cycle < sof and other.cycle > frame.cycle]
+        idle = settled <= decision - IDLE_BEFORE_DECISION and not waiting
+        tally.check("launch", (kind == "on time") == idle,
+                    f"frame {ident}: /S/ at {frame.cycle}, SOF {sof}, launch strobe {launch}, "
+                    f"decision {decision}, frame ahead's /T/ at {end_cycle} in lane "
+                    f"{end_position % 16}, so the egress was {'idle' if idle else 'busy'}")
+        # Where the frame ahead ended just before the launch strobe, with the deficit at 7
+        before_launch = launch - 1
+        while not tb.pattern_valid(before_launch, SPEED_10G, phase):
+            before_launch -= 1
         ahead_deficit = deficit_before[id(ahead)][0]
         ahead_after = max(0, ahead_deficit + 12 - ahead.gap)
         if (end_cycle == before_launch and end_position % 16 >= 13
