@@ -292,58 +292,77 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
     """Gaps before copies that must be ready in the egress when the frame ahead ends.
 
     Readiness is not seen at the pins, so this takes only copies read from the buffer that
-    the model knows to be whole in the egress FIFO in time: the copy was received whole, its
-    ingress sent to no other egress for a while, so it had a free stream, and it was then read
-    at no less than the egress line rate while the frame ahead still had its own prefill left
-    to send.
+    the model knows to be whole in the egress FIFO in time. A copy read from the buffer is
+    read at no less than the egress line rate and starts with its prefill in the FIFO, so its
+    transfer has ended by its /T/ less the time to send that prefill. The next copy is granted
+    once that transfer has ended and the copy is whole at its ingress, and is then read whole.
+    Only copies whose ingress sent to no other egress for a while count, since a copy whose
+    ingress also reads for other egresses may find no free stream.
     """
     tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
     changed = {command[3] for command in scenario["commands"] if command[0] == "speed"}
     copies = {id(frame): copy for copy, frame in matcher.matched}
-    # Egresses of every frame of each ingress by SOF, so that a copy whose ingress also
-    # reads copies for other egresses (and may have no free stream) is left out
     sent_to = {}
     for copy in expected.copies:
         sent_to.setdefault(copy.ingress, []).append((copy.sof_cycle, copy.egress))
     deficits = {}
     previous = {}
+    # Latest cycle by which the transfer of the frame sent last on each egress has ended
+    transferred = {}
     for frame in log.tx:
         ahead = previous.get(frame.port)
         previous[frame.port] = frame
-        if frame.broken or ahead is None or reset_between(expected, frame.port, ahead.cycle,
+        copy = copies.get(id(frame))
+        speed = copy.egress_speed if copy is not None else None
+        if frame.port in changed or speed is None:
+            transferred.pop(frame.port, None)
+            continue
+        rate = tb.bytes_per_cycle(speed)
+        end_position = frame.lane + 8 + len(frame.data)
+        end_cycle = strobe_after(frame.cycle, end_position // 16, speed, tx_phase[frame.port])
+        words = -(-(len(frame.data) + 16) // 16)
+        read = words * 16 / rate
+        arrived = log.rx_end.get(copy.frame_id)
+        buffered = (copy.fixed_cycle is None and copy.ingress < expected.num_ports
+                    and not (copy.loose or copy.cut_ok or frame.error) and arrived is not None)
+        alone = copy.ingress < expected.num_ports and not any(
+            (ahead.cycle if ahead else frame.cycle) - READY_WINDOW <= sof <= frame.cycle
+            and egress != frame.port for sof, egress in sent_to[copy.ingress])
+        if ahead is None or frame.broken or reset_between(expected, frame.port, ahead.cycle,
                                                           frame.cycle):
             deficits[frame.port] = 0
+            transferred[frame.port] = end_cycle
             continue
         before = deficits.get(frame.port, 0)
         deficits[frame.port] = max(0, before + 12 - frame.gap)
-        copy, ahead_copy = copies.get(id(frame)), copies.get(id(ahead))
-        if (copy is None or ahead_copy is None or frame.error or ahead.error
-                or frame.port in changed or copy.ingress >= expected.num_ports
-                or ahead_copy.ingress >= expected.num_ports or copy.fixed_cycle is not None
-                or ahead_copy.fixed_cycle is not None or copy.loose or copy.cut_ok):
+        ahead_end = transferred.get(frame.port)
+        ready = None
+        if buffered and alone and ahead_end is not None:
+            ready = max(ahead_end, arrived + READY_GRANT) + READY_GRANT + read
+        # Bound on this frame's own transfer end, for the frame after it
+        own = end_cycle
+        if buffered:
+            own = end_cycle - prefill_words(copy, words) * 16 / rate
+            if ready is not None:
+                own = min(own, ready)
+        transferred[frame.port] = own
+
+        ahead_copy = copies.get(id(ahead))
+        if (ready is None or ahead_copy is None or ahead.error or ahead.broken
+                or ready + READY_FRAMER > frame.cycle - frame.gap / rate):
             continue
-        speed = copy.egress_speed
-        rate = tb.bytes_per_cycle(speed)
-        end_position = ahead.lane + 8 + len(ahead.data)
-        end_cycle = strobe_after(ahead.cycle, end_position // 16, speed, tx_phase[frame.port])
-        words = -(-(len(frame.data) + 16) // 16)
-        ahead_words = -(-(len(ahead.data) + 16) // 16)
-        read = words * 16 / rate
-        held = prefill_words(ahead_copy, ahead_words) * 16 / rate
-        arrived = log.rx_end.get(copy.frame_id)
-        if (arrived is None or held < READY_GRANT + read + READY_FRAMER
-                or arrived + READY_GRANT + read + READY_FRAMER > end_cycle):
-            continue
-        if any(ahead.cycle - READY_WINDOW <= sof <= frame.cycle and egress != frame.port
-               for sof, egress in sent_to[copy.ingress]):
+        ahead_position = ahead.lane + 8 + len(ahead.data)
+        ahead_end_cycle = strobe_after(ahead.cycle, ahead_position // 16, speed,
+                                       tx_phase[frame.port])
+        if ready + READY_FRAMER > ahead_end_cycle:
             continue
         parsed = eth.Parsed(frame.data)
         lane8_only = (speed == tb.SPEED_25G and copy.ptp and parsed.ptp_event
                       and parsed.udp_offset is None)
-        allowed = allowed_gaps(end_position % 16, before, lane8_only)
+        allowed = allowed_gaps(ahead_position % 16, before, lane8_only)
         tally.check("gap-ready", frame.gap in allowed,
                     f"port {frame.port} cycle {frame.cycle}: gap {frame.gap} bytes after a /T/ "
-                    f"in lane {end_position % 16} with deficit {before}, allowed {allowed} for "
+                    f"in lane {ahead_position % 16} with deficit {before}, allowed {allowed} for "
                     f"frame {copy.frame_id}, whole at its ingress since cycle {arrived}")
 
 

@@ -7,14 +7,16 @@ from model import packets
 GROUPS = ((1, (4, 5, 6, 7)), (3, (0, 2)))
 STORED_INGRESSES = (0, 2)
 PTP_EGRESS = 3
+# Share of frames to the PTP egress that are Syncs over Ethernet and over UDP
+PTP_SHARE = 0.3
 SIZES = (64, 64, 100, 200, 300, 1000, 1518)
 LOAD = {SPEED_10G: 0.9, 1: 0.7}
 LENGTH = 20000
 
 
-def build(seed):
+def build(seed, ptp=False):
     speeds = {port: SPEED_10G for port in range(4, 8)}
-    stimulus, rng = new_case("gap_ready", 8, seed, speeds)
+    stimulus, rng = new_case("gap_ready_ptp" if ptp else "gap_ready", 8, seed, speeds)
     per_port = {port: {"cut": 0} for port in STORED_INGRESSES}
     per_port[PTP_EGRESS] = {"ptp": 1}
     configure(stimulus, per_port=per_port)
@@ -30,12 +32,12 @@ def build(seed):
             while cycle < LENGTH:
                 size = rng.choice(SIZES)
                 kind = rng.random()
-                if egress == PTP_EGRESS and kind < 0.15:
+                if ptp and egress == PTP_EGRESS and kind < PTP_SHARE / 2:
                     # Syncs over Ethernet and UDP, sent to the station so they do not flood
                     data = packets.ptp_sync_ethernet(source(ingress), tag, rng.getrandbits(32),
                                                      length=max(size, 64))
                     data = packets.mac_bytes(station(egress)) + data[6:]
-                elif egress == PTP_EGRESS and kind < 0.3:
+                elif ptp and egress == PTP_EGRESS and kind < PTP_SHARE:
                     data = packets.ptp_sync_udp(source(ingress), tag, rng.getrandbits(32),
                                                 length=max(size, 90))
                     data = packets.mac_bytes(station(egress)) + data[6:]
