@@ -9,7 +9,8 @@ the strobe before the launch strobe, a start in lane 8 of the launch word
 would leave a gap of 9 to 11 bytes, under the 12 that the deficit needs.
 
 A copy takes the fast path when the egress is idle at its decision cycle D,
-which at 10G is three cycles after the first receive valid after cycle 0. The
+three cycles after the first receive valid after cycle 0 at 10G, and after
+the third at 25G (case launch_deficit_25g runs the same sweep there). The
 egress is idle when the strobe that took the word holding the frame ahead's
 /T/ was at D - 2 or earlier, or, for a /T/ in lanes 13 to 15, when the strobe
 after it was. A copy that misses this is queued and never leaves on the
@@ -17,7 +18,7 @@ launch cycle. The fast-path ingresses are the even port of their pair, whose
 other port is silent, so no table-copy wait moves D.
 """
 
-from common import SPEED_10G, configure, new_case, source, station
+from common import SPEED_10G, SPEED_25G, configure, new_case, source, station
 from model import packets
 from model import timebase as tb
 
@@ -27,29 +28,32 @@ GROUPS = ((0, 2, 1), (4, 6, 5))
 RX_PHASE = {2: 5, 6: 17}
 TX_PHASE = 3
 DECISION_AFTER_VALID = 3
+# Receive valid after cycle 0 that the decision waits for
+DECISION_VALID = {SPEED_10G: 1, SPEED_25G: 3}
 IDLE_BEFORE_DECISION = 2
 # A first frame whose /T/ is in lane 3 or 11, so the shortest gap after it is 5 bytes
 FIRST = 603
 # Second frame lengths that put its /T/ in lanes 13 to 15 after a start in lane 8 or 0
 SECOND = (77, 78, 79, 69, 70, 71)
-OFFSETS = range(300, 380)
-TRIAL = 560
+OFFSETS = {SPEED_10G: range(300, 380), SPEED_25G: range(150, 210)}
+TRIAL = {SPEED_10G: 560, SPEED_25G: 400}
+NAMES = {SPEED_10G: "launch_deficit_10g", SPEED_25G: "launch_deficit_25g"}
 LATENCY_LIMIT = 16
 DEFICIT_MAX = 7
 
 
-def build(seed):
-    speeds = {port: SPEED_10G for port in range(8)}
-    stimulus, rng = new_case("launch_deficit_10g", 8, seed, speeds)
+def build(seed, speed=SPEED_10G):
+    speeds = {port: speed for port in range(8)}
+    stimulus, rng = new_case(NAMES[speed], 8, seed, speeds)
     for port in range(8):
-        stimulus.set_speed(port, SPEED_10G, rx_phase=RX_PHASE.get(port, 0), tx_phase=TX_PHASE)
+        stimulus.set_speed(port, speed, rx_phase=RX_PHASE.get(port, 0), tx_phase=TX_PHASE)
     per_port = {stored: {"cut": 0} for stored, _, _ in GROUPS}
     configure(stimulus, per_port=per_port)
     for _, _, egress in GROUPS:
         stimulus.uc_insert(1, packets.mac_bytes(station(egress)), egress)
     stimulus.go()
 
-    trials = [(length, offset) for length in SECOND for offset in OFFSETS]
+    trials = [(length, offset) for length in SECOND for offset in OFFSETS[speed]]
     fast = []
     tag = 0
     for stored, bypass, egress in GROUPS:
@@ -63,16 +67,16 @@ def build(seed):
             data = packets.test_frame(station(egress), source(bypass), 64, tag)
             fast.append(stimulus.frame(bypass, cycle + offset, data, lane=rng.choice((0, 8))))
             tag += 1
-            cycle += TRIAL
+            cycle += TRIAL[speed]
     stimulus.notes["fast_frames"] = fast
     stimulus.notes["max_cycles"] = 400_000
     return stimulus
 
 
-def strobes_after(cycle, count, phase):
+def strobes_after(cycle, count, speed, phase):
     for _ in range(count):
         cycle += 1
-        while not tb.pattern_valid(cycle, SPEED_10G, phase):
+        while not tb.pattern_valid(cycle, speed, phase):
             cycle += 1
     return cycle
 
@@ -102,7 +106,8 @@ def check(tally, expected, log, matcher, scenario):
             continue
         ingress, sof, _ = log.rx[ident]
         phase = tx_phase[frame.port]
-        launch = tb.first_strobe(sof + tb.L_LAUNCH[SPEED_10G], SPEED_10G, phase)
+        speed = scenario["pcs"][str(ingress)]["speed"]
+        launch = tb.first_strobe(sof + tb.L_LAUNCH[speed], speed, phase)
         latency = frame.cycle - sof
         kind = "on time" if frame.cycle == launch else ("late" if latency <= LATENCY_LIMIT
                                                        else "queued")
@@ -112,9 +117,12 @@ def check(tally, expected, log, matcher, scenario):
             tally.check("launch", False, f"frame {ident}: no frame ahead on port {frame.port}")
             continue
         end_position = ahead.lane + 8 + len(ahead.data)
-        end_cycle = strobes_after(ahead.cycle, end_position // 16, phase)
-        settled = strobes_after(end_cycle, 1, phase) if end_position % 16 >= 13 else end_cycle
-        decision = tb.first_strobe(sof + 1, SPEED_10G, rx_phase[ingress]) + DECISION_AFTER_VALID
+        end_cycle = strobes_after(ahead.cycle, end_position // 16, speed, phase)
+        settled = (strobes_after(end_cycle, 1, speed, phase) if end_position % 16 >= 13
+                   else end_cycle)
+        valid = tb.first_strobe(sof + 1, speed, rx_phase[ingress])
+        valid = strobes_after(valid, DECISION_VALID[speed] - 1, speed, rx_phase[ingress])
+        decision = valid + DECISION_AFTER_VALID
         # Every copy to the egress decided before this one must have left, not only the last
         waiting = [other for copy, other in matcher.matched if copy.egress == frame.port
                    and copy.sof_cycle < sof and other.cycle > frame.cycle]
@@ -125,7 +133,7 @@ def check(tally, expected, log, matcher, scenario):
                     f"{end_position % 16}, so the egress was {'idle' if idle else 'busy'}")
         # Where the frame ahead ended just before the launch strobe, with the deficit at 7
         before_launch = launch - 1
-        while not tb.pattern_valid(before_launch, SPEED_10G, phase):
+        while not tb.pattern_valid(before_launch, speed, phase):
             before_launch -= 1
         ahead_deficit = deficit_before[id(ahead)][0]
         ahead_after = max(0, ahead_deficit + 12 - ahead.gap)
