@@ -1,4 +1,4 @@
-"""Egresses with a standing backlog of stored copies, where the next frame is ready and the gap must be the shortest allowed."""
+"""Egresses with a standing backlog of stored copies, so the next frame is always ready."""
 
 from common import SPEED_10G, configure, frame_cycles, new_case, source, station
 from model import packets

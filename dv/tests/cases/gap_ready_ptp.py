@@ -1,4 +1,4 @@
-"""The backlog of gap_ready with PTP Syncs over Ethernet and UDP among the frames to an egress with correction on."""
+"""The backlog of gap_ready with PTP Syncs among the frames to an egress with correction on."""
 
 import gap_ready
 

@@ -1,6 +1,6 @@
-"""A port disabled while a frame arrives on it: the frame counts as a code error and its copies end stomped or dropped."""
+"""A port disabled while a frame arrives on it, whose copies end stomped or are dropped."""
 
-from common import COUNTERS, SPEED_10G, configure, frame_cycles, new_case, source, station
+from common import COUNTERS, SPEED_10G, configure, frame_cycles, new_case, source
 from model import ethernet as eth
 from model import packets
 from model import registers as reg
