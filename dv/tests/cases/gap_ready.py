@@ -7,8 +7,11 @@ from model import packets
 GROUPS = ((1, (4, 5, 6, 7)), (3, (0, 2)))
 STORED_INGRESSES = (0, 2)
 PTP_EGRESS = 3
-# Share of frames to the PTP egress that are Syncs over Ethernet and over UDP
+# Share of frames to the PTP egress that are Syncs over Ethernet and over UDP, and then
+# Follow_Ups over Ethernet, which are not event messages and so may start in lane 0
 PTP_SHARE = 0.3
+GENERAL_SHARE = 0.1
+FOLLOW_UP = 8
 SIZES = (64, 64, 100, 200, 300, 1000, 1518)
 LOAD = {SPEED_10G: 0.9, 1: 0.7}
 LENGTH = 20000
@@ -41,6 +44,11 @@ def build(seed, ptp=False):
                     data = packets.ptp_sync_udp(source(ingress), tag, rng.getrandbits(32),
                                                 length=max(size, 90))
                     data = packets.mac_bytes(station(egress)) + data[6:]
+                elif ptp and egress == PTP_EGRESS and kind < PTP_SHARE + GENERAL_SHARE:
+                    sync = packets.ptp_sync_ethernet(source(ingress), tag, rng.getrandbits(32),
+                                                     length=max(size, 64))
+                    data = (packets.mac_bytes(station(egress)) + sync[6:14]
+                            + bytes([(sync[14] & 0xF0) | FOLLOW_UP]) + sync[15:])
                 else:
                     data = packets.test_frame(station(egress), source(ingress), size, tag)
                 stimulus.frame(ingress, cycle, data, lane=rng.choice((-1, 0, 8)))
