@@ -1,6 +1,6 @@
 """A port disabled while a frame arrives on it, whose copies end stomped or are dropped."""
 
-from common import COUNTERS, SPEED_10G, configure, frame_cycles, new_case, source
+from common import COUNTERS, SPEED_10G, configure, frame_cycles, new_case, source, station
 from model import ethernet as eth
 from model import packets
 from model import registers as reg
@@ -13,23 +13,36 @@ SIZE = 1518
 DISABLE_AT = 60
 DISABLED_FOR = 900
 REPEATS = 2
+# A 25G port that keeps the stored egress busy, so the good frame's copy is still queued at
+# the stop and must be dropped at its queue head
+BUSY_PORT = 3
+BUSY_SIZE = 9000
+BUSY_LEAD = 300
 
 
 def build(seed):
     speeds = {port: SPEED_10G for port in range(4, 8)}
     stimulus, rng = new_case("port_disable_rx", 8, seed, speeds)
-    configure(stimulus)
+    configure(stimulus, mtu=9216)
     for ingress, same, other in PATHS:
         stimulus.mc_insert(1, GROUP + ingress, (1 << same) | (1 << (other or same)))
+        if other is not None:
+            stimulus.uc_insert(1, packets.mac_bytes(station(other)), other)
     stimulus.go()
 
     tag = 0
     cycle = 20
     victims = []
+    queued = []
     for _ in range(REPEATS):
-        for ingress, _, _ in PATHS:
+        for ingress, _, other in PATHS:
             speed = stimulus.pcs[ingress]["speed"]
             group = GROUP + ingress
+            if other is not None:
+                data = packets.test_frame(station(other), source(BUSY_PORT), BUSY_SIZE, tag)
+                stimulus.frame(BUSY_PORT, cycle + BUSY_LEAD, data)
+                tag += 1
+                queued.append(tag)
             # A good frame first, then the one cut by the disable
             for _ in range(2):
                 data = packets.multicast_frame(group, source(ingress), SIZE, tag)
@@ -54,14 +67,17 @@ def build(seed):
                 tag += 1
                 cycle += frame_cycles(size, speed) + 200
     stimulus.notes["disabled_in_frame"] = victims
-    stimulus.read_counters(range(stimulus.num_ports), COUNTERS, cycle=cycle + 3000)
+    stimulus.notes["queued_at_stop"] = queued
+    stimulus.read_counters(range(stimulus.num_ports), COUNTERS + ("drop_disabled",),
+                           cycle=cycle + 3000)
     return stimulus
 
 
 def check(tally, expected, log, matcher, scenario):
     """The frame cut by the disable: its copy to the egress of the same speed was on the wire,
     so it must leave stomped, and its copy to the other speed was still buffered and must never
-    leave."""
+    leave. The good frame before it, whose stored copy still waited behind the busy egress at
+    the stop, loses that copy, counted as CNT_DROP_DISABLED of the ingress."""
     victims = scenario["notes"]["disabled_in_frame"]
     sent = {}
     for frame in log.tx:
@@ -93,3 +109,23 @@ def check(tally, expected, log, matcher, scenario):
         late = [frame for frame in sent.get(other, []) if frame.data[:100] == head]
         tally.check("disable-victim", not late, f"frame {ident}: {len(late)} copies left port "
                     f"{other} from the buffer")
+
+    for ident in scenario["notes"]["queued_at_stop"]:
+        ingress, _, _ = log.rx[ident]
+        other = next(path[2] for path in PATHS if path[0] == ingress)
+        head = bytes.fromhex(expected.frames[ident]["data"])[:100]
+        late = [frame for frame in sent.get(other, []) if frame.data[:100] == head]
+        tally.check("disable-queued", not late, f"frame {ident}: its copy queued for port "
+                    f"{other} before the stop left at {[frame.cycle for frame in late]}")
+    dropped = {}
+    reads = [read for read in log.reads if read[2] >= reg.CNT_BASE]
+    for low, high in zip(reads[0::2], reads[1::2]):
+        port, offset = divmod(low[2] - reg.CNT_BASE, reg.CNT_STRIDE)
+        if reg.COUNTERS[offset // 8] == "drop_disabled":
+            dropped[port] = low[3] | (high[3] << 32)
+    # Each stop drops two queued copies at their heads: the good frame's copy that waits behind
+    # the busy egress, and the stored copy of the frame in progress, queued at its decision
+    for ingress, _, other in PATHS:
+        wanted = 2 * REPEATS if other is not None else 0
+        tally.check("disable-queued", dropped.get(ingress) == wanted,
+                    f"port {ingress} drop_disabled reads {dropped.get(ingress)}, expected {wanted}")
