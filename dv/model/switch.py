@@ -12,6 +12,7 @@ NEAR_REQUEST = 5
 PAGES = 64
 PAGE_BYTES = 256
 HEADER_BYTES = 16
+TX_SETTINGS_LEAD = 4
 
 
 def pages(length):
@@ -93,20 +94,22 @@ class Copy:
         return eth.stomp(body) if self.stomp else eth.with_fcs(body)
 
     def take_tx_settings(self, departure):
-        """The egress takes a committed set when its next frame departs."""
+        """The copy leaves with the committed set as it stands TX_SETTINGS_LEAD cycles before
+        the strobe that takes its /S/. A COMMIT counts from the first cycle of its write
+        response, the cycle in which the model sees it."""
         if not getattr(self, "tx_history", None):
             return
         if not hasattr(self, "tx_at_sof"):
-            self.tx_at_sof = (self.trailer, self.ptp, self.tx_comp)
-        self.trailer, self.ptp, self.tx_comp = self.tx_at_sof
+            self.tx_at_sof = (self.trailer, self.ptp, self.tx_comp, self.egress_speed)
+        self.trailer, self.ptp, self.tx_comp, self.egress_speed = self.tx_at_sof
         for cycle, settings in getattr(self, "tx_history", ()):
-            if self.sof_cycle < cycle < departure:
-                self.trailer, self.ptp, self.tx_comp = (settings.trailer, settings.ptp,
-                                                        settings.tx_comp)
+            if self.sof_cycle < cycle <= departure - TX_SETTINGS_LEAD:
+                self.trailer, self.ptp, self.tx_comp, self.egress_speed = (
+                    settings.trailer, settings.ptp, settings.tx_comp, settings.speed)
 
     def uses_time(self):
         """True when any setting the copy may leave with needs the time of day."""
-        trailer, ptp, _ = getattr(self, "tx_at_sof", (self.trailer, self.ptp, 0))
+        trailer, ptp = getattr(self, "tx_at_sof", (self.trailer, self.ptp))[:2]
         later = [settings for cycle, settings in getattr(self, "tx_history", ())
                  if cycle > self.sof_cycle]
         return (bool(trailer) or (bool(ptp) and self.ptp_ok)
@@ -509,7 +512,8 @@ class Switch:
                         tx_comp=out.tx_comp, egress_speed=out.speed,
                         ingress_speed=tb.SPEED_25G, rx_comp=0, sof_cycle=accept,
                         sof_lane8=False, device_id=self.device_id,
-                        must=record.get("must", True), ptp_ok=eth.ptp_correctable(body))
+                        must=record.get("must", True), ptp_ok=eth.ptp_correctable(body),
+                        tx_history=self.tx_history[egress])
             copy.store_after = accept
             self.egress_free[egress] = max(self.egress_free[egress], accept) + 400
             self.egress_last_request[egress] = accept
