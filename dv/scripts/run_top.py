@@ -35,7 +35,8 @@ CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
 
 # Egress, PTP and time path
 CASES += ("ptp_general", "port_disable_rx", "bad_fcs_fast_phases", "ptp_sync_rate",
-          "gap_ready", "launch_deficit_10g", "gap_ready_ptp", "launch_deficit_25g")
+          "gap_ready", "launch_deficit_10g", "gap_ready_ptp", "launch_deficit_25g",
+          "tx_commit_boundary")
 
 
 def source_digest(root, file_list):
