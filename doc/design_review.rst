@@ -287,7 +287,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        fixed before /S/, while the interface takes settings at departure.
      - low
      - None yet. The boundary cycle must be fixed in the interface.
-     - top-level case ``tx_commit_stored`` (fails, known issue)
+     - top-level cases ``tx_commit_stored`` and ``tx_commit_boundary`` (both
+       fail, known issues)
    * - 30
      - The requirement that all copies of a multicast frame to idle egresses
        leave in one cycle is narrowed in the interface to egresses of one
