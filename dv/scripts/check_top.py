@@ -312,11 +312,17 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
     for frame in log.tx:
         ahead = previous.get(frame.port)
         previous[frame.port] = frame
+        if ahead is None or reset_between(expected, frame.port, ahead.cycle, frame.cycle):
+            deficits[frame.port] = 0
+            transferred.pop(frame.port, None)
+        before = deficits.get(frame.port, 0)
+        if not frame.broken:
+            deficits[frame.port] = max(0, before + 12 - frame.gap)
         copy = copies.get(id(frame))
-        speed = copy.egress_speed if copy is not None else None
-        if frame.port in changed or speed is None:
+        if copy is None or frame.broken or frame.port in changed:
             transferred.pop(frame.port, None)
             continue
+        speed = copy.egress_speed
         rate = tb.bytes_per_cycle(speed)
         end_position = frame.lane + 8 + len(frame.data)
         end_cycle = strobe_after(frame.cycle, end_position // 16, speed, tx_phase[frame.port])
@@ -325,16 +331,9 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
         arrived = log.rx_end.get(copy.frame_id)
         buffered = (copy.fixed_cycle is None and copy.ingress < expected.num_ports
                     and not (copy.loose or copy.cut_ok or frame.error) and arrived is not None)
-        alone = copy.ingress < expected.num_ports and not any(
-            (ahead.cycle if ahead else frame.cycle) - READY_WINDOW <= sof <= frame.cycle
-            and egress != frame.port for sof, egress in sent_to[copy.ingress])
-        if ahead is None or frame.broken or reset_between(expected, frame.port, ahead.cycle,
-                                                          frame.cycle):
-            deficits[frame.port] = 0
-            transferred[frame.port] = end_cycle
-            continue
-        before = deficits.get(frame.port, 0)
-        deficits[frame.port] = max(0, before + 12 - frame.gap)
+        alone = ahead is not None and copy.ingress < expected.num_ports and not any(
+            ahead.cycle - READY_WINDOW <= sof <= frame.cycle and egress != frame.port
+            for sof, egress in sent_to[copy.ingress])
         ahead_end = transferred.get(frame.port)
         ready = None
         if buffered and alone and ahead_end is not None:
