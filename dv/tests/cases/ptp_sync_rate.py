@@ -6,8 +6,9 @@ deficit idle count then holds the egress gaps to the same average, and every
 frame must leave. The interface lets a PTP event message over Ethernet start in
 lane 8 only at such a port, which gives gaps of 8 and 24 bytes in turn, a mean
 of 16, and about 95.5% of the line rate. This case holds the egress to the
-requirement's deficit idle count and so fails until those messages can start
-in lane 0. Bursts of plain 64-byte frames at 25G and 10G beside them are the control.
+requirement's deficit idle count, so it fails until those messages can start
+in lane 0. Bursts of plain 64-byte frames at 25G and 10G beside them are the
+control, and the 25G one must keep the line rate as well.
 """
 
 from common import SPEED_10G, configure, new_case, source, station
