@@ -257,7 +257,8 @@ PREFILL_CAP = 448
 # Cycles allowed for a waiting copy's grant, and for its first word to reach the framer
 READY_GRANT = 32
 READY_FRAMER = 8
-# Cycles before the frame ahead in which the ready copy's ingress must have sent to no other egress
+# Cycles before the copy's own SOF, or the frame ahead if earlier, in which the copy's ingress
+# must have sent to no other egress
 READY_WINDOW = 3000
 
 
@@ -332,8 +333,8 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
         buffered = (copy.fixed_cycle is None and copy.ingress < expected.num_ports
                     and not (copy.loose or copy.cut_ok or frame.error) and arrived is not None)
         alone = ahead is not None and copy.ingress < expected.num_ports and not any(
-            ahead.cycle - READY_WINDOW <= sof <= frame.cycle and egress != frame.port
-            for sof, egress in sent_to[copy.ingress])
+            min(copy.sof_cycle, ahead.cycle) - READY_WINDOW <= sof <= frame.cycle
+            and egress != frame.port for sof, egress in sent_to[copy.ingress])
         ahead_end = transferred.get(frame.port)
         ready = None
         if buffered and alone and ahead_end is not None:
