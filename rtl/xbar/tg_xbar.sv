@@ -1,7 +1,10 @@
 // Crossbar of two-stage outputs, several of which follow one stream for multicast
 module tg_xbar
   import tg_pkg::*;
-(
+#(
+    // Line ports whose egress holds the second stage register
+    parameter bit LINE_OUT_REGISTER = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -12,7 +15,8 @@ module tg_xbar
 
   for (genvar e = 0; e < NUM_XPORTS; e++) begin : g_out
     tg_xbar_out #(
-        .PORT(e)
+        .PORT(e),
+        .OUT_REGISTER(LINE_OUT_REGISTER || e >= NUM_PORTS)
     ) u_out (
         .clk(clk),
         .rst_n(rst_n),

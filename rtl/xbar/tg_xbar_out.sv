@@ -1,9 +1,12 @@
 // One crossbar output. The first stage selects within groups of 16
 // inputs and filters on the connected stream, and the second picks the group.
+// Without OUT_REGISTER the second stage's register is left to the egress,
+// which keeps it behind its FIFO and the first half of its editor.
 module tg_xbar_out
   import tg_pkg::*;
 #(
-    parameter int unsigned PORT = 0
+    parameter int unsigned PORT = 0,
+    parameter bit OUT_REGISTER = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,9 +42,9 @@ module tg_xbar_out
   logic [PORT_W-1:0] src_port_s1;
   logic out_valid;
   payload_t out_payload;
-  logic out_valid_s2;
-  payload_t out_payload_s2;
-  logic [PORT_W-1:0] src_port_s2;
+  logic final_valid;
+  payload_t final_payload;
+  logic [PORT_W-1:0] final_src_port;
 
   // Stage 1 group select
   always_comb begin
@@ -112,32 +115,46 @@ module tg_xbar_out
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_s2 <= 1'b0;
-    end else begin
-      out_valid_s2 <= out_valid;
-    end
-  end
+  if (OUT_REGISTER) begin : g_out_register
+    logic out_valid_s2;
+    payload_t out_payload_s2;
+    logic [PORT_W-1:0] src_port_s2;
 
-  always_ff @(posedge clk) begin
-    if (out_valid) begin
-      out_payload_s2 <= out_payload;
-      src_port_s2 <= src_port_s1;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_valid_s2 <= 1'b0;
+      end else begin
+        out_valid_s2 <= out_valid;
+      end
     end
+
+    always_ff @(posedge clk) begin
+      if (out_valid) begin
+        out_payload_s2 <= out_payload;
+        src_port_s2 <= src_port_s1;
+      end
+    end
+
+    assign final_valid = out_valid_s2;
+    assign final_payload = out_payload_s2;
+    assign final_src_port = src_port_s2;
+  end else begin : g_out_direct
+    assign final_valid = out_valid;
+    assign final_payload = out_payload;
+    assign final_src_port = src_port_s1;
   end
 
   always_comb begin
-    xbar_egress_beat.valid = out_valid_s2;
-    xbar_egress_beat.src_port = src_port_s2;
-    xbar_egress_beat.untag = out_payload_s2.untag;
-    xbar_egress_beat.cut = out_payload_s2.cut;
-    xbar_egress_beat.src_speed = out_payload_s2.src_speed;
-    xbar_egress_beat.sof_cycle = out_payload_s2.sof_cycle;
-    xbar_egress_beat.prefill_words = out_payload_s2.prefill_words;
-    xbar_egress_beat.cpu_reason = out_payload_s2.cpu_reason;
-    xbar_egress_beat.vid = out_payload_s2.vid;
-    xbar_egress_beat.beat = out_payload_s2.beat;
+    xbar_egress_beat.valid = final_valid;
+    xbar_egress_beat.src_port = final_src_port;
+    xbar_egress_beat.untag = final_payload.untag;
+    xbar_egress_beat.cut = final_payload.cut;
+    xbar_egress_beat.src_speed = final_payload.src_speed;
+    xbar_egress_beat.sof_cycle = final_payload.sof_cycle;
+    xbar_egress_beat.prefill_words = final_payload.prefill_words;
+    xbar_egress_beat.cpu_reason = final_payload.cpu_reason;
+    xbar_egress_beat.vid = final_payload.vid;
+    xbar_egress_beat.beat = final_payload.beat;
   end
 
 endmodule
