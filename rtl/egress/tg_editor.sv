@@ -3,7 +3,9 @@
 // four bytes back, so the original FCS can be dropped at the end beat without
 // looking ahead. A word leaves as soon as sixteen bytes are known to be frame
 // bytes. After the end beat, pad bytes and the trailer are appended from the
-// same residue until it is empty.
+// same residue until it is empty. Words wait one cycle in an output register,
+// where the new correctionField and checksum bytes are laid over the old ones,
+// so that the framer's CRC starts from a register.
 module tg_editor
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -117,13 +119,32 @@ module tg_editor
   logic short_after;
   logic patch_live;
   logic patch_frame;
-  logic patch_hold;
   logic correction_ready;
   logic checksum_ready;
   logic patch_ready;
   logic emit_overlap;
   logic overlap_correction;
   logic overlap_checksum;
+  logic front_overlap_correction;
+  logic front_overlap_checksum;
+  logic [LANES-1:0] front_correction_hit;
+  logic [LANES-1:0][2:0] front_correction_byte;
+  logic [LANES-1:0] front_checksum_hit;
+  logic [LANES-1:0] front_checksum_byte;
+
+  // Output register
+  logic stage_valid_q;
+  tg_beat_t stage_beat_q;
+  logic stage_overlap_correction_q;
+  logic stage_overlap_checksum_q;
+  logic [LANES-1:0] stage_correction_hit_q;
+  logic [LANES-1:0][2:0] stage_correction_byte_q;
+  logic [LANES-1:0] stage_checksum_hit_q;
+  logic [LANES-1:0] stage_checksum_byte_q;
+  logic stage_live;
+  logic stage_take;
+  logic stage_ready;
+  tg_beat_t front_beat;
   logic [OFFSET_W-1:0] correction_last;
   logic [LEN_W-1:0] correction_out;
   logic [LEN_W-1:0] checksum_out;
@@ -229,7 +250,9 @@ module tg_editor
 
     unique case (state_q)
       EDIT_IDLE: begin
-        if (head_is_header) begin
+        // The next frame waits until the last word of this one has left,
+        // because that word is patched from this frame's state
+        if (head_is_header && stage_ready) begin
           desc_valid = 1'b1;
           step = desc_ready;
           fifo_pop = desc_ready;
@@ -263,7 +286,7 @@ module tg_editor
             emit = (merged_count >= COUNT_W'(RESIDUE_BYTES));
             residue_count_next = emit ? merged_count - COUNT_W'(LANES) : merged_count;
           end
-          step = !emit || payload_ready;
+          step = !emit || stage_ready;
           fifo_pop = step;
         end
       end
@@ -276,21 +299,13 @@ module tg_editor
           state_next = EDIT_IDLE;
         end
         residue_count_next = emit_eop ? '0 : merged_count - COUNT_W'(LANES);
-        step = payload_ready;
+        step = stage_ready;
       end
 
       default: begin
         state_next = EDIT_IDLE;
       end
     endcase
-
-    // A word with correctionField or checksum bytes waits for their new values
-    patch_hold = emit && emit_overlap && !patch_ready;
-    if (patch_hold) begin
-      emit = 1'b0;
-      step = 1'b0;
-      fifo_pop = 1'b0;
-    end
 
     if (!step) begin
       state_next = state_q;
@@ -304,32 +319,87 @@ module tg_editor
     end
   end
 
-  assign payload_valid = emit;
   always_comb begin
-    payload = '0;
-    payload.sop = sop_pending_q;
-    payload.eop = emit_eop;
-    payload.err = emit_eop && ((state_q == EDIT_BODY) ? fifo_head.beat.err : err_q);
-    payload.nbytes = emit_nbytes;
-    payload.data = merged[LANES-1:0];
+    front_beat = '0;
+    front_beat.sop = sop_pending_q;
+    front_beat.eop = emit_eop;
+    front_beat.err = emit_eop && ((state_q == EDIT_BODY) ? fifo_head.beat.err : err_q);
+    front_beat.nbytes = emit_nbytes;
+    front_beat.data = merged[LANES-1:0];
     if (state_q == EDIT_BODY && fifo_head.beat.eop) begin
       for (int index = 0; index < LANES; index++) begin
         if (COUNT_W'(index) >= end_count) begin
-          payload.data[index*8+:8] =
+          front_beat.data[index*8+:8] =
               tail_byte(TAIL_W'(COUNT_W'(index) - end_count), pad_length, trailer_bytes_q);
         end
       end
     end
+  end
+
+  // Lanes that take a new correctionField or checksum byte
+  always_comb begin
     for (int index = 0; index < LANES; index++) begin
       logic [LEN_W-1:0] correction_index;
       logic [LEN_W-1:0] checksum_index;
       correction_index = sent_q + LEN_W'(index) - correction_out;
-      checksum_index   = sent_q + LEN_W'(index) - checksum_out;
-      if (patch_frame && patch_live && correction_index < LEN_W'(8)) begin
-        payload.data[index*8+:8] = new_correction[63-correction_index[2:0]*8-:8];
+      checksum_index = sent_q + LEN_W'(index) - checksum_out;
+      front_correction_hit[index] = patch_frame && (patch_live || capture) &&
+          correction_index < LEN_W'(8);
+      front_correction_byte[index] = correction_index[2:0];
+      front_checksum_hit[index] = patch_frame && (patch_live || capture) &&
+          parse.ptp_over_udp && checksum_index < LEN_W'(2);
+      front_checksum_byte[index] = checksum_index[0];
+    end
+  end
+
+  // Output register
+  assign stage_ready = !stage_valid_q || stage_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else if (editor_flush) begin
+      stage_valid_q <= 1'b0;
+    end else if (stage_ready) begin
+      stage_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_ready && emit) begin
+      stage_beat_q <= front_beat;
+      stage_overlap_correction_q <= front_overlap_correction;
+      stage_overlap_checksum_q <= front_overlap_checksum;
+      stage_correction_hit_q <= front_correction_hit;
+      stage_correction_byte_q <= front_correction_byte;
+      stage_checksum_hit_q <= front_checksum_hit;
+      stage_checksum_byte_q <= front_checksum_byte;
+    end
+  end
+
+  // A frame found too short after its word was taken leaves that word as it
+  // was, as it would have if the word had come later
+  assign stage_live = captured_q && !cancel_q;
+  assign overlap_correction = stage_overlap_correction_q && stage_live;
+  assign overlap_checksum = stage_overlap_checksum_q && stage_live;
+  assign emit_overlap = overlap_correction || overlap_checksum;
+
+  // A word waits only for the fields it holds
+  assign patch_ready = (!overlap_correction || correction_ready) &&
+      (!overlap_checksum || checksum_ready);
+
+  assign payload_valid = stage_valid_q && patch_ready;
+  assign stage_take = payload_valid && payload_ready;
+
+  always_comb begin
+    payload = stage_beat_q;
+    for (int index = 0; index < LANES; index++) begin
+      if (stage_live && stage_correction_hit_q[index]) begin
+        payload.data[index*8+:8] = new_correction[63-stage_correction_byte_q[index]*8-:8];
       end
-      if (patch_frame && patch_live && parse.ptp_over_udp && checksum_index < LEN_W'(2)) begin
-        payload.data[index*8+:8] = checksum_index[0] ? new_checksum[7:0] : new_checksum[15:8];
+      if (stage_live && stage_checksum_hit_q[index]) begin
+        payload.data[index*8+:8] =
+            stage_checksum_byte_q[index] ? new_checksum[7:0] : new_checksum[15:8];
       end
     end
   end
@@ -501,16 +571,11 @@ module tg_editor
     word_end = sent_q + LEN_W'(LANES);
     // A frame that ends before its correctionField is complete is left alone,
     // so its end word cannot wait for a sum that never starts
-    overlap_correction = patch_frame && (patch_live || capture) &&
+    front_overlap_correction = patch_frame && (patch_live || capture) &&
         correction_out < word_end && correction_out + LEN_W'(8) > sent_q;
-    overlap_checksum = patch_frame && (patch_live || capture) && parse.ptp_over_udp &&
+    front_overlap_checksum = patch_frame && (patch_live || capture) && parse.ptp_over_udp &&
         checksum_out < word_end && checksum_out + LEN_W'(2) > sent_q;
-    emit_overlap = overlap_correction || overlap_checksum;
   end
-
-  // A word waits only for the fields it holds
-  assign patch_ready = (!overlap_correction || correction_ready) &&
-      (!overlap_checksum || checksum_ready);
 
   tg_ptp_patch u_patch (
       .clk(clk),
@@ -518,7 +583,7 @@ module tg_editor
       .patch_flush(editor_flush),
       .frame_start(step && state_q == EDIT_IDLE && head_is_header),
       .frame_fr(head_hdr.fr_stamp),
-      .frame_end(step && state_q != EDIT_IDLE && state_next == EDIT_IDLE),
+      .frame_end(stage_take && stage_beat_q.eop),
       .start_taken(start_taken),
       .start_lane8(start_lane8),
       .port_speed(port_speed),
@@ -534,7 +599,7 @@ module tg_editor
       .new_checksum(new_checksum)
   );
 
-  assign editor_idle = (state_q == EDIT_IDLE) && !fifo_head_valid;
+  assign editor_idle = (state_q == EDIT_IDLE) && !fifo_head_valid && !stage_valid_q;
   assign editor_in_body = (state_q == EDIT_BODY);
   assign editor_prefill_words = prefill_words_q;
 

@@ -319,7 +319,10 @@ module tg_switch
       .arb_egress_launch(arb_egress_launch)
   );
 
-  tg_xbar u_xbar (
+  // Each line port's egress holds the last crossbar register, after its FIFO
+  tg_xbar #(
+      .LINE_OUT_REGISTER(1'b0)
+  ) u_xbar (
       .clk(clk),
       .rst_n(core_rst_n),
       .ibm_xbar_beat(ibm_xbar_beat),

@@ -6,7 +6,9 @@ module tb_egress;
 
   localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned ROOM_DELAY = 2;
-  localparam int unsigned BEAT_DELAY = 4;
+  // The egress holds the crossbar's last register, so beats reach it one cycle
+  // after the crossbar's first stage
+  localparam int unsigned BEAT_DELAY = 3;
 
   logic clk;
   logic rst_n;
@@ -79,7 +81,7 @@ module tb_egress;
     return probe;
   endfunction
 
-  // Source: paced beats see room two cycles late and reach the egress four
+  // Source: paced beats see room two cycles late and reach the egress three
   // cycles after they are sent; timed beats appear in their given cycle
   tg_xout_t paced_queue[$];
   tg_xout_t timed_queue[$];
@@ -513,14 +515,14 @@ module tb_egress;
     src_port = $urandom_range(0, NUM_PORTS - 1);
     frame_beats(frame_bytes, header, untag, 1'b1, err, src_port, sof, beats);
     fast = (strobes_per_33 == 20) ? 1'b1 : 1'b1;
-    header_at = sof + ((strobes_per_33 == 20) ? 9 : 12);
+    header_at = sof + ((strobes_per_33 == 20) ? 8 : 11);
     launch = '0;
     launch.valid = 1'b1;
     launch.src_port = PORT_W'(src_port);
     launch.src_speed = beats[0].src_speed;
     launch.sof_cycle = CYCLE_W'(sof);
     launch_queue.push_back(launch);
-    launch_at.push_back(header_at - 2);
+    launch_at.push_back(header_at - 1);
     timed_queue.push_back(beats[0]);
     timed_cycle.push_back(header_at);
     last_at = header_at;
@@ -528,7 +530,7 @@ module tb_egress;
     for (int word = 1; word < beats.size(); word++) begin
       int arrive;
       pins_at = next_rx_valid(pins_at + 1);
-      arrive  = pins_at + 4 + (beats[word].beat.eop ? 2 : 0);
+      arrive  = pins_at + 3 + (beats[word].beat.eop ? 2 : 0);
       if (arrive <= last_at) arrive = last_at + 1;
       timed_queue.push_back(beats[word]);
       timed_cycle.push_back(arrive);
