@@ -162,6 +162,19 @@ module tg_ptp_patch
   assign old_inverted = ~old_checksum_q;
   assign old_high_next = old_correction_q[63:FR_W] + 1'b1;
 
+  // A 48-bit sum as two halves, the upper one formed for both carries. A
+  // plain 48-bit add maps to a ripple chain that takes most of the cycle.
+  function automatic logic [FR_W:0] add_split(input logic [FR_W-1:0] left,
+                                              input logic [FR_W-1:0] right, input logic carry_in);
+    logic [HALF_FR:0] low;
+    logic [HALF_FR:0] high_plain;
+    logic [HALF_FR:0] high_carried;
+    low = {1'b0, left[HALF_FR-1:0]} + {1'b0, right[HALF_FR-1:0]} + (HALF_FR + 1)'(carry_in);
+    high_plain = {1'b0, left[FR_W-1:HALF_FR]} + {1'b0, right[FR_W-1:HALF_FR]};
+    high_carried = {1'b0, left[FR_W-1:HALF_FR]} + {1'b0, right[FR_W-1:HALF_FR]} + 1'b1;
+    return {low[HALF_FR] ? high_carried : high_plain, low[HALF_FR-1:0]};
+  endfunction
+
   function automatic logic [15:0] fold_residence(input logic [FR_W-1:0] residence);
     logic [17:0] words;
     logic [16:0] once;
@@ -237,7 +250,7 @@ module tg_ptp_patch
   logic [15:0] late_checksum;
 
   assign held_residence = lane8_q ? held_lane8_q : held_lane0_q;
-  assign late_low = {1'b0, old_correction_q[FR_W-1:0]} + {1'b0, held_residence};
+  assign late_low = add_split(old_correction_q[FR_W-1:0], held_residence, 1'b0);
   assign late_correction = {
     late_low[FR_W] ? old_high_next : old_correction_q[63:FR_W], late_low[FR_W-1:0]
   };
@@ -320,34 +333,34 @@ module tg_ptp_patch
     if (frame_start) begin
       frame_fr_q <= frame_fr;
     end
-    base_lane0_q <= FR_W'(offset_lane0_q) - frame_fr_q;
-    base_lane8_q <= FR_W'(offset_lane8_q) - frame_fr_q;
+    base_lane0_q <= FR_W'(add_split(FR_W'(offset_lane0_q), ~frame_fr_q, 1'b1));
+    base_lane8_q <= FR_W'(add_split(FR_W'(offset_lane8_q), ~frame_fr_q, 1'b1));
 
     if (capture_valid) begin
       old_correction_q <= old_correction;
       old_checksum_q   <= old_checksum;
     end
 
-    a_lane0_q <= fr_ahead + base_lane0_q;
-    a_lane8_q <= fr_ahead + base_lane8_q;
+    a_lane0_q <= FR_W'(add_split(fr_ahead, base_lane0_q, 1'b0));
+    a_lane8_q <= FR_W'(add_split(fr_ahead, base_lane8_q, 1'b0));
 
-    {b_carry_lane0_q, b_low_lane0_q} <= {1'b0, old_correction_q[FR_W-1:0]} + {1'b0, a_lane0_q};
-    {b_carry_lane8_q, b_low_lane8_q} <= {1'b0, old_correction_q[FR_W-1:0]} + {1'b0, a_lane8_q};
+    {b_carry_lane0_q, b_low_lane0_q} <= add_split(old_correction_q[FR_W-1:0], a_lane0_q, 1'b0);
+    {b_carry_lane8_q, b_low_lane8_q} <= add_split(old_correction_q[FR_W-1:0], a_lane8_q, 1'b0);
     b_mod_lane0_q <= fold_residence(a_lane0_q);
     b_mod_lane8_q <= fold_residence(a_lane8_q);
 
     // The stamp already holds the lane offset, so both lanes take it
     if (stamp_freeze) begin
-      held_lane0_q <= departure_q[0] - frame_fr_q;
-      held_lane8_q <= departure_q[0] - frame_fr_q;
+      held_lane0_q <= FR_W'(add_split(departure_q[0], ~frame_fr_q, 1'b1));
+      held_lane8_q <= FR_W'(add_split(departure_q[0], ~frame_fr_q, 1'b1));
     end else if (own_start && !held_valid_q) begin
-      held_lane0_q <= fr_now + base_lane0_q;
-      held_lane8_q <= fr_now + base_lane8_q;
+      held_lane0_q <= FR_W'(add_split(fr_now, base_lane0_q, 1'b0));
+      held_lane8_q <= FR_W'(add_split(fr_now, base_lane8_q, 1'b0));
     end else if (!departed_q && !own_start) begin
       held_lane0_q <= a_lane0_q;
       held_lane8_q <= a_lane8_q;
     end
-    late_threshold_q <= -held_residence;
+    late_threshold_q <= FR_W'(add_split(~held_residence, '0, 1'b1));
     late_mod_q <= fold_residence(held_residence);
 
     if (stream_take) begin
