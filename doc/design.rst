@@ -552,9 +552,10 @@ long enough.
 The CPU egress is served one frame at a time, and only when the CPU egress FIFO
 has room for the whole frame, so a slow CPU never holds a crossbar input.
 
-The crossbar has two register stages. Each output is connected to one input
-and stream for the length of a transfer and takes only that stream's beats.
-Several outputs on one stream is the multicast fan-out.
+The crossbar has two register stages. The second stage of a line port's
+output is the register at the editor's output (see `Egress`_). Each output is
+connected to one input and stream for the length of a transfer and takes only
+that stream's beats. Several outputs on one stream is the multicast fan-out.
 
 Egress
 ------
@@ -576,6 +577,26 @@ one-step transparent clock and appends the trailer. A frame shortened by
 untagging is padded back to 60 bytes. The framer generates the FCS over what it
 sends, ends the frame with /T/, keeps the average gap at 12 bytes with a
 deficit idle count and starts frames in lane 0 or 8.
+
+The editor works in two stages. The first takes the FIFO's head beat, which
+falls through from the crossbar when the FIFO is empty, and builds the next
+16 bytes of the frame. The word then waits in the editor's output register,
+which also records the lanes that hold correctionField or checksum bytes. On
+the way out of that register the new values are laid over those lanes, and
+the framer runs its CRC and places the FCS in the same cycle. The CRC thus
+starts from a register. Before, the FIFO's fall-through, the byte shifter and
+the CRC with the lane placement were one path of about 2.7 ns behind the
+crossbar's output register.
+
+The editor's output register takes the place of the crossbar's second
+register for a line port. The crossbar output of a line port is its first
+stage register and the group select, and the egress FIFO and the first half of
+the editor work in the same cycle. So a word still reaches the transmit output
+register in the same cycle as before. The CPU port's crossbar output keeps both
+registers. A word with patched lanes stays in the output register until its
+new values are ready, and the editor takes the next frame's header only once
+the last word of the current frame has left it, because that word is still
+patched from the current frame's state.
 
 A frame that comes through the bypass launches /S/ at the first strobe at or
 after its ingress SOF cycle plus 12 (10G ingress) or 15 (25G ingress). The arbiter sends a
@@ -658,10 +679,14 @@ both ends. /S/ leaves at cycle 12 at the earliest. The checksum (frame bytes
 40 and 41) is in the fourth word of the wire frame, which is loaded for the
 third strobe after /S/, which comes no sooner than cycle 24, so the word must be
 loaded by cycle 23. The old correctionField (bytes 50 to 57) reaches the
-receive pins by cycle 17 at the latest, and the patched words are ready two
-cycles after it reaches the editor. The data path from the receive pins to
-the editor may therefore take at most four cycles. The egress unit test drives
-exactly that delay at every phase of the transmit pattern.
+receive pins by cycle 17 at the latest and the editor two cycles later, in
+cycle 19 (see `Latency budget`_). The checksum word waits in the editor's
+output register from then on, and the patched values are ready two cycles
+after the editor took the old ones, so the word is loaded in cycle 21. The
+egress unit test keeps a cycle of that margin for itself. It drives bypass
+words into the egress three cycles after the receive pins, one more than the
+design takes, and end beats up to two cycles later still, at every phase of
+the transmit pattern.
 
 At 25G the bypass words come closer to /S/. A 25G strobe pattern never has
 three strobes in a row, so after a lane-8 /S/ in cycle ``t`` the second
@@ -727,44 +752,79 @@ an idle 10G egress. Cycle 0 is the cycle in which /S/ is at the receive pins.
        empty end beat. The CRC verdict travels with that beat, so a bad frame
        is stomped on the wire.
 
-Meanwhile the data words take at most seven cycles from the receive pins to the
-transmit output register, both crossbar stages included, and the 10G egress
-takes them no faster than they arrive. At 25G the words come only 1.65
-cycles apart, and the launch at cycle 15 gives the margin (see `Transparent
-clock`_).
-
-The PTP update sets the lower bound on that data path. The UDP checksum leaves
-in the third word after /S/, 12 cycles later at 10G, and depends on the old
-correctionField, which reaches the receive pins in the fifth word, at cycle 17
-at the latest. So the bypass from receive pins to transmit output register may
-take at most seven cycles, including the two cycles of the late sum described
-under `Transparent clock`_.
+Meanwhile every data word takes four cycles from the receive pins to the
+transmit output register, and the 10G egress takes them no faster than they
+arrive. At 25G the words come only 1.65 cycles apart, and the launch at cycle
+15 gives the margin (see `Transparent clock`_).
 
 Latency budget
 --------------
 
+The budget below is counted from the RTL for the binding case, a 10G Sync over
+UDP/IPv4 with /S/ in lane 8 at both ends, with the trailer and the correction
+on. Cycle 0 is the cycle in which /S/ is at the receive pins. A word that is
+loaded in cycle ``n`` is written into the transmit output register at the end
+of that cycle, so a strobe in cycle ``n+1`` or later can take it.
+
 .. list-table::
    :header-rows: 1
+   :widths: 14 86
 
-   * - step
-     - done by cycle (10G, /S/ in lane 8)
-   * - first word registered, key parsed, hash formed
-     - 6
-   * - bucket read and match, with one cycle of wait for the paired port
-     - 8
-   * - fast-path grant
-     - 9
-   * - grant reaches the egress framer
-     - 10
-   * - /S/ in the transmit output register
-     - 11
-   * - /S/ leaves, first strobe at or after cycle 12
-     - 16
+   * - cycle
+     - step
+   * - 4 or 5
+     - frame bytes 0 to 15 at the receive pins
+   * - 6
+     - first word registered by the receive MAC, key parsed, hashes formed
+   * - 8
+     - bucket read and match, with one cycle of wait for the paired port
+   * - 9
+     - fast-path grant
+   * - 10
+     - launch notice reaches the framer
+   * - 11
+     - /S/ loaded, in lane 8 with the preamble
+   * - 12 to 16
+     - /S/ leaves at the first strobe at or after cycle 12
+   * - 17
+     - frame bytes 48 to 63, with the old correctionField, at the receive pins
+       at the latest
+   * - 18
+     - that word leaves the receive MAC's output queue and the bypass passes
+       it straight on
+   * - 19
+     - crossbar first stage. The egress FIFO is empty, so the word falls
+       through and the editor takes it and the old values. The word with the
+       checksum (bytes 32 to 47) enters the editor's output register.
+   * - 20
+     - old values held, late sum over the residence of the departure cycle
+   * - 21
+     - new correctionField and checksum ready. The checksum word is patched on
+       its way out and loaded.
+   * - 23
+     - last cycle in which the checksum word may be loaded, since the third
+       strobe after /S/ comes no sooner than cycle 24
+
+Ordinary words follow the same steps as the word of cycle 17. A word at the
+pins in cycle ``p`` is taken by the editor in ``p+2`` and loaded from its
+output register in ``p+3``. The end beat leaves the receive MAC one cycle
+later than other words, with the FCS verdict, so an end beat whose /T/
+reaches the pins in cycle 21 is loaded in cycle 25. For a 64-byte frame that
+word holds the FCS and must be loaded by cycle 27. The checksum word and the
+end word thus have two cycles of margin, and the egress unit test uses one of
+them (see `Transparent clock`_).
 
 10G strobes are four or five cycles apart, so /S/ must be ready by cycle 12 to
 leave by cycle 16. At 25G strobes are one or two cycles apart, and the launch
 at cycle 15 leaves by cycle 16. The 25G launch waits until cycle 15, not 14,
 for the transparent clock (see `Transparent clock`_).
+
+The editor's output register replaces the crossbar's second register instead
+of adding a cycle, because some words have no cycle to spare. With the register
+added behind both crossbar registers, ``latency_sweep`` and ``ptp_timestamp``
+still passed, but in ``fault_priority`` a 40-byte runt with a bad FCS at a
+25G egress left as /S/ followed at once by /E/, since its first data word
+missed the strobe after /S/.
 
 Example: a multicast frame to idle and busy egresses
 ----------------------------------------------------
@@ -867,6 +927,9 @@ plays the receive stream and the forwarding result from free inputs, and a sink
 per egress, which drains the egress FIFO the way the editor and framer do. The
 source writes a 4-bit sequence number into the low data bits of every beat of a
 frame, so that the checks at the crossbar outputs can tell each copy's frame.
+The harness's crossbar keeps its second register at every output, where the
+switch has it in each line port's editor, so a beat reaches a harness FIFO one
+cycle later than it reaches the switch's.
 
 Each property is written twice. The harness form is a set of immediate
 assertions with the ghost state it needs, because the proof flow reads no
