@@ -692,10 +692,14 @@ At 25G the bypass words come closer to /S/. A 25G strobe pattern never has
 three strobes in a row, so after a lane-8 /S/ in cycle ``t`` the second
 payload word need not be loaded before cycle ``t+2``, nor the third before
 ``t+3``. In
-the ``ptp_timestamp`` case the header reached the editor at cycle 11 or 12,
+the ``ptp_timestamp`` case, run while the editor still sat behind the
+crossbar's second register, the header reached the editor at cycle 11 or 12,
 the old correctionField of a message over Ethernet at 13 to 15 and over UDP at
 16. With the 25G launch at cycle 14 the patched words of a UDP message were one
-cycle late at some strobe phases, so the launch is at cycle 15:
+cycle late at some strobe phases, so the launch is at cycle 15. The editor now
+takes every word one cycle earlier, because its output register took the place
+of that crossbar register, and the cycles below follow from that. The UDP
+checksum is still bound by the three cycles after /S/ of the late sum:
 
 .. list-table::
    :header-rows: 1
@@ -707,9 +711,9 @@ cycle late at some strobe phases, so the launch is at cycle 15:
    * - residence of cycle ``t`` held (from the pipeline or from the time of
        cycle ``t``, the header being there by ``t-2``)
      - ``t+1``
-   * - correctionField over Ethernet (second payload word) ready, needed by
-       ``t+2``
-     - by 17
+   * - correctionField over Ethernet (second payload word) ready, two cycles
+       after the old field, needed by ``t+2``
+     - by 16
    * - UDP checksum (third payload word) ready, two cycles after the old field
        and three after /S/, needed by ``t+3``
      - 18 or 19
