@@ -41,9 +41,27 @@ module tg_egress_chk
       patch_departure_fr, 3
   )));
 
+  // An attempt that starts at the reset's release samples the reset values,
+  // which hold the time of the first cycle, so the check waits until every
+  // sample it compares was taken out of reset
+  localparam int unsigned SETTLE_W = $clog2(FR_AHEAD_CYCLES + 2);
+  logic [SETTLE_W-1:0] settle_count_q;
+  logic settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count_q <= '0;
+    end else if (!settled) begin
+      settle_count_q <= settle_count_q + 1'b1;
+    end
+  end
+
+  assign settled = (settle_count_q > SETTLE_W'(FR_AHEAD_CYCLES));
+
   // The look-ahead time is the time two cycles on
   a_fr_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) ##FR_AHEAD_CYCLES fr_now == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) ##FR_AHEAD_CYCLES fr_now ==
+                   $past(
       fr_ahead, FR_AHEAD_CYCLES
   ));
 
