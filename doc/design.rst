@@ -589,11 +589,11 @@ the CRC with the lane placement were one path of about 2.7 ns behind the
 crossbar's output register.
 
 The editor's output register takes the place of the crossbar's second
-register for a line port. The crossbar output of a line port is its first
-stage register and the group select, and the egress FIFO and the first half of
-the editor work in the same cycle. So a word still reaches the transmit output
-register in the same cycle as before. The CPU port's crossbar output keeps both
-registers. A word with patched lanes stays in the output register until its
+register for a line port. A line port's crossbar output leaves its first stage
+register through the group select unregistered, and the egress FIFO and the
+first half of the editor take it in that cycle. So a word still reaches the
+transmit output register in the same cycle as before. The CPU port's crossbar
+output keeps both registers. A word with patched lanes stays in the output register until its
 new values are ready, and the editor takes the next frame's header only once
 the last word of the current frame has left it, because that word is still
 patched from the current frame's state.
