@@ -10,6 +10,10 @@ cases, and row 16 replaces the fix of row 8. Rows 18 to 30 come from a review
 of the one-step correction at 25G and of the launch rule it changed, worked
 through from the specification and the design notes alone. Rows 24 to 30 are
 not fixed in the design yet, and each is also in the README's known issues.
+Rows 31 to 34 come from a review of the retimed egress, in which the editor's
+output register takes the place of the crossbar's second register at a line
+port, worked through from the specification, the interface specification and
+the design notes alone. They are not fixed and not yet among the known issues.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -299,6 +303,72 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        the exceptions must be written once.
      - top-level cases ``multicast_split`` and ``multicast_idle_busy`` (one
        speed only)
+   * - 31
+     - The specification lists two pipeline stages for the crossbar. At the
+       32 line outputs the crossbar now has one, and the register counted as
+       its second is the editor's output register, which also holds words for
+       the editor (the 10G checksum word waits in it until its patched values
+       are ready). The one cycle from the crossbar's first register to that
+       register holds the group select across the 33 x 33 array, the write
+       port and fall-through of the egress FIFO and the first half of the
+       editor, and the design notes give no timing for it. The unit table
+       still gives the crossbar two register stages, and the proof harness,
+       said to hold the crossbar as it is in ``rtl/``, keeps a second
+       register at every output.
+     - medium
+     - None yet. Either the line outputs get their second register back and
+       the cycle is found elsewhere, or the departure from the specification
+       is written down with its reason and the new path gets a timing figure.
+       The unit table and the harness description must say what the crossbar
+       holds.
+     - not covered yet
+   * - 32
+     - A 40-byte runt through the bypass at a 25G port pair, bad by its FCS or
+       by a code error (both are marked on the end beat). The latency budget
+       records that this frame left as /S/ followed by /E/ when one more
+       cycle was added, so at that strobe phase its first data word is now
+       loaded in the last cycle before the strobe after /S/ at best. The 25G
+       figures of the design notes (header at the editor in cycle 10 or 11,
+       /S/ at 15 or 16) would leave that word at least one cycle, so the
+       runt's path is later than the budget shows, and neither the word nor
+       its cycles are in the budget.
+     - medium
+     - None yet. The runt's cycles must be derived in the latency budget and
+       its worst strobe phase must be in the tests.
+     - top-level case ``fault_priority``, as the design notes describe it.
+       They do not say whether it runs at every 25G strobe phase
+   * - 33
+     - The latency budget says that a word at the receive pins in cycle ``p``
+       is taken by the editor in ``p+2`` and loaded in ``p+3``. The 10G
+       checksum word is at the pins in cycle 12 or 13, so by that rule it is
+       in the editor's output register from 15 or 16, while the budget and
+       the 10G example put it there in 19, when the next word arrives. The
+       editor cannot load a full word before it has seen the next beat,
+       because an empty end beat makes the last four bytes the FCS, as the
+       64-byte end word shows. The rule therefore holds only for a word whose
+       next beat is in, and the first data words, which leave the holding
+       FIFO after the grant, have no cycles in the budget. If the header
+       enters the crossbar in cycle 10, the first 10G data word is loaded in
+       14 at the earliest, which leaves one cycle against the strobe at 16
+       that can follow a /S/ at 12.
+     - low
+     - None yet. The budget must state the rule with the next beat and list
+       the first data words.
+     - not covered yet
+   * - 34
+     - The 25G table gives the correctionField of a message over Ethernet as
+       ready by cycle 16. With /S/ at 16 the old field is in by ``t-2``, so
+       the pipeline result is used and the patched words leave from ``t+1``,
+       cycle 17. For a tagged message the field (bytes 26 to 33) also takes
+       the third payload word, and the old value is whole only with the third
+       data beat. Both cases still meet their strobes with one cycle to spare
+       (ready in 16 and due by 17 with /S/ at 15, ready in 17 and due by 18
+       with /S/ at 16).
+     - low
+     - None yet. The table must give cycle 17 for /S/ at 16 and name both
+       words of a tagged message.
+     - top-level case ``ptp_timestamp`` checks the values. The table itself
+       is not covered
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
@@ -314,3 +384,21 @@ the same departure cycle for multicast copies to idle egresses of one speed
 outside rows 24 to 26, the prefill values of row 23 against the read rate left
 beside a saturated bypass, and the deficit idle count staying within 0 to 7
 with an average gap of 12 bytes.
+
+The review of the retimed egress recomputed, and found to hold, the 10G
+binding case at every pair of receive and transmit phases (old correctionField
+at the editor in cycle 18 or 19, new correctionField and checksum ready in 20
+or 21, the checksum word due by cycle 23 to 27, a margin of 2 to 7 cycles),
+the end word of a 64-byte frame at 10G (end beat loaded by cycle 25, due by 27
+or later, so a bad frame is stomped) and at 25G (loaded by cycle 17 with the
+25G figures of the design notes, due by 20 or later),
+the 25G UDP checksum (ready and due at ``t+3`` when the strobes fall at ``t``,
+``t+1``, ``t+3`` and ``t+4``, so row 28 still has no slack there, while its
+tagged correctionField now has one cycle), the room margin of the egress FIFO
+(8 words against a round trip of at most six cycles, which the move can only
+shorten, because beats now reach the FIFO a cycle earlier) with its 455 and
+462-word sums, the common departure cycle of fast-path multicast copies, and the
+agreement of the two documents on ``L``, the latency bound, the prefill cap,
+the lanes and the wait of a stored copy for its old correctionField. The
+documents do not say where the first four words of a stored PTP frame wait
+while the framer holds its /S/ back, so that wait was not worked through.
