@@ -69,7 +69,8 @@ def build(ports, build_root, force, root):
                "-MAKEFLAGS", "OPT_FAST=-O1",
                # Every run also writes coverage.dat into its folder for make coverage
                "--coverage-line", "--coverage-user",
-               "--top-module", "tg_tb_top", "-f", file_list, "-f", "dv/tb/tg_tb.f",
+               "--top-module", "tg_tb_top", "-f", file_list, "-f", "rtl/tg_chk.f",
+               "-f", "dv/tb/tg_tb.f",
                "-Mdir", folder, "-o", "tg_tb"]
     command += os.environ.get("TG_DV_VERILATOR_ARGS", "").split()
     digest = source_digest(root, file_list + " ".join(command))
@@ -99,6 +100,15 @@ def build_locked(command, folder, binary, stamp, digest, force, root, file_list)
     with open(stamp, "w") as handle:
         handle.write(digest)
     return binary
+
+
+def assertion_lines(log_path):
+    """Failed concurrent or immediate assertions in a simulation log."""
+    if not os.path.exists(log_path):
+        return []
+    with open(log_path, errors="replace") as log:
+        return [line.rstrip() for line in log if "Assertion failed" in line
+                or ("Error" in line and "_chk" in line)]
 
 
 def run_all(args):
@@ -167,7 +177,8 @@ def main():
             print("TG_FOUR_STATE_SIM is not set, so the four-state run cannot start")
             print(f"{args.case}: 0 passed, 1 failed")
             return 1
-        files = f"-f rtl/tg_switch_{stimulus.num_ports}.f -f dv/tb/tg_tb.f"
+        files = (f"-f rtl/tg_switch_{stimulus.num_ports}.f -f rtl/tg_chk.f "
+                 "-f dv/tb/tg_tb.f")
         command = template.format(files=files, top="tg_tb_top", seed=args.seed).split()
         command += plusargs
         workdir = args.root
@@ -188,12 +199,24 @@ def main():
         print(f"simulation ran past {args.timeout} s")
     check = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "scripts", "check_top.py"),
                             folder, "--name", args.case], capture_output=True, text=True)
-    print(check.stdout, end="")
     lines = check.stdout.strip().splitlines()
-    if check.returncode != 0 and not (lines and lines[-1].startswith(f"{args.case}: ")):
+    fired = assertion_lines(os.path.join(folder, "sim.log"))
+    if fired and lines and lines[-1].startswith(f"{args.case}: "):
+        # A bound checker that fired fails the case, whatever the output checks say
+        counts = lines[-1].split(": ", 1)[1].split(", ")
+        lines[-1] = (f"{args.case}: {counts[0]}, "
+                     f"{int(counts[1].split()[0]) + len(fired)} failed")
+        lines[-1:-1] = [f"assertion: {line}" for line in fired]
+        print("\n".join(lines))
+        return 1
+    print(check.stdout, end="")
+    for line in fired:
+        print(f"assertion: {line}")
+    if (check.returncode != 0 or fired) and not (lines and lines[-1].startswith(f"{args.case}: ")):
         # The checker itself failed, which counts against the case
         print(check.stderr[-2000:], end="")
         print(f"{args.case}: 0 passed, 1 failed")
+        return 1
     return check.returncode
 
 
