@@ -871,9 +871,9 @@ frame, so that the checks at the crossbar outputs can tell each copy's frame.
 Each property is written twice. The harness form is a set of immediate
 assertions with the ghost state it needs, because the proof flow reads no
 temporal operator. The concurrent form sits in a checker in ``rtl/chk``,
-listed in ``rtl/tg_chk.f``, and runs wherever that list is read. Today these
-are lint and the unit tests of the buffer manager and the framer, as the
-top-level testbench reads no checker. In simulation a frame is told apart by
+listed in ``rtl/tg_chk.f``, and runs wherever that list is read: lint, the unit tests
+of the buffer manager and the framer, and every top-level case, four-state
+runs included. A case fails when any of them fires. In simulation a frame is told apart by
 the free-running stamp in its header beat instead of a sequence number in its
 data.
 

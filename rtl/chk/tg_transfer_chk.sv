@@ -7,7 +7,9 @@
 module tg_transfer_chk
   import tg_pkg::*;
 #(
-    parameter int unsigned TRACKED = 64,
+    // Every header at the buffer input takes a slot, dropped frames too, so a CPU
+    // copy held behind a full queue can see hundreds of later frames of its ingress.
+    parameter int unsigned TRACKED = 1024,
     parameter int unsigned SEQ_W   = 16
 ) (
     input logic clk,
