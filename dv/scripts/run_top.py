@@ -107,8 +107,8 @@ def assertion_lines(log_path):
     if not os.path.exists(log_path):
         return []
     with open(log_path, errors="replace") as log:
-        return [line.rstrip() for line in log if "Assertion failed" in line
-                or ("Error" in line and "_chk" in line)]
+        return [line.rstrip() for line in log if "assertion failed" in line.lower()
+                or ("error" in line.lower() and "_chk" in line)]
 
 
 def run_all(args):
