@@ -41,9 +41,11 @@ module tg_egress_chk
       patch_departure_fr, 3
   )));
 
-  // The look-ahead time is the time two cycles on
+  // The look-ahead time is the time two cycles on. Attempts start only once the
+  // sampled reset is released, because the look-ahead held in reset names the
+  // cycle two after the release, not two after the sample.
   a_fr_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) ##FR_AHEAD_CYCLES fr_now == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> ##FR_AHEAD_CYCLES fr_now == $past(
       fr_ahead, FR_AHEAD_CYCLES
   ));
 
