@@ -6,6 +6,7 @@ import fcntl
 import hashlib
 import importlib
 import os
+import re
 import subprocess
 import sys
 
@@ -103,12 +104,12 @@ def build_locked(command, folder, binary, stamp, digest, force, root, file_list)
 
 
 def assertion_lines(log_path):
-    """Failed concurrent or immediate assertions in a simulation log."""
+    """Failed assertions and error reports of either simulator in a simulation log."""
     if not os.path.exists(log_path):
-        return []
+        return [f"no simulation log {log_path}"]
     with open(log_path, errors="replace") as log:
-        return [line.rstrip() for line in log if "assertion failed" in line.lower()
-                or ("error" in line.lower() and "_chk" in line)]
+        return [line.rstrip() for line in log
+                if "assertion failed" in line.lower() or re.search(r"\berror\b", line, re.I)]
 
 
 def run_all(args):
@@ -189,35 +190,34 @@ def main():
             return 1
         command = [binary] + plusargs
         workdir = folder
+    # Beyond the output checks, an exit code, a time-out or a line of the log
+    # in which a bound checker or the simulator reports an error fails the case
+    faults = []
     try:
         with open(os.path.join(folder, "sim.log"), "w") as log:
             result = subprocess.run(command, cwd=workdir, stdout=log, stderr=subprocess.STDOUT,
                                     timeout=args.timeout)
         if result.returncode != 0:
-            print(f"simulation exited with {result.returncode}, see {folder}/sim.log")
+            faults.append(f"simulation exited with {result.returncode}, see {folder}/sim.log")
     except subprocess.TimeoutExpired:
-        print(f"simulation ran past {args.timeout} s")
+        faults.append(f"simulation ran past {args.timeout} s")
+    faults += [f"assertion: {line}" for line in assertion_lines(os.path.join(folder, "sim.log"))]
     check = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "scripts", "check_top.py"),
                             folder, "--name", args.case], capture_output=True, text=True)
     lines = check.stdout.strip().splitlines()
-    fired = assertion_lines(os.path.join(folder, "sim.log"))
-    if fired and lines and lines[-1].startswith(f"{args.case}: "):
-        # A bound checker that fired fails the case, whatever the output checks say
-        counts = lines[-1].split(": ", 1)[1].split(", ")
-        lines[-1] = (f"{args.case}: {counts[0]}, "
-                     f"{int(counts[1].split()[0]) + len(fired)} failed")
-        lines[-1:-1] = [f"assertion: {line}" for line in fired]
-        print("\n".join(lines))
-        return 1
-    print(check.stdout, end="")
-    for line in fired:
-        print(f"assertion: {line}")
-    if (check.returncode != 0 or fired) and not (lines and lines[-1].startswith(f"{args.case}: ")):
+    if not (lines and lines[-1].startswith(f"{args.case}: ")):
         # The checker itself failed, which counts against the case
+        print(check.stdout, end="")
         print(check.stderr[-2000:], end="")
-        print(f"{args.case}: 0 passed, 1 failed")
+        print("\n".join(faults + [f"{args.case}: 0 passed, {1 + len(faults)} failed"]))
         return 1
-    return check.returncode
+    if not faults:
+        print(check.stdout, end="")
+        return check.returncode
+    counts = lines[-1].split(": ", 1)[1].split(", ")
+    lines[-1] = f"{args.case}: {counts[0]}, {int(counts[1].split()[0]) + len(faults)} failed"
+    print("\n".join(lines[:-1] + faults + lines[-1:]))
+    return 1
 
 
 if __name__ == "__main__":
