@@ -1,4 +1,5 @@
-// Ingress buffer manager checks
+// Ingress buffer manager checks. Page ownership and its checks are kept by
+// tg_page_life_chk.
 //
 // Each property is one boolean expression so that the formal flow can read it
 // as well. The reset only disables the properties and is never flopped.
@@ -9,17 +10,7 @@ module tg_ibm_chk
     input logic clk,
     input logic rst_n,
 
-    input logic init_done,
-    input logic [PAGE_CNT_W-1:0] free_count,
-    input logic free_pop,
-    input logic [PAGE_W-1:0] free_head_page,
-    input logic free_push_a,
-    input logic [PAGE_W-1:0] free_push_a_page,
-    input logic free_push_b,
-    input logic [PAGE_W-1:0] free_push_b_page,
-
     input logic read_valid,
-    input logic [PAGE_W-1:0] read_page,
     input logic [WORD_CNT_W-1:0] read_word,
     input logic [WORD_CNT_W-1:0] read_frame_words,
 
@@ -46,56 +37,9 @@ module tg_ibm_chk
 
   localparam int unsigned SEQ_W = 8;
 
-  // Page ownership
-  logic [PAGES-1:0] owned_q;
-  logic [PAGE_CNT_W-1:0] owned_count;
-
-  always_comb begin
-    owned_count = '0;
-    for (int page = 0; page < PAGES; page++) begin
-      owned_count = owned_count + PAGE_CNT_W'(owned_q[page]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owned_q <= '0;
-    end else begin
-      if (free_push_a) begin
-        owned_q[free_push_a_page] <= 1'b0;
-      end
-      if (free_push_b) begin
-        owned_q[free_push_b_page] <= 1'b0;
-      end
-      if (free_pop) begin
-        owned_q[free_head_page] <= 1'b1;
-      end
-    end
-  end
-
-  a_pop_free_page :
-  assert property (@(posedge clk) disable iff (!rst_n) !(free_pop) || (!owned_q[free_head_page]));
-  a_pop_init_done :
-  assert property (@(posedge clk) disable iff (!rst_n) !(free_pop) || (init_done && (free_count != '0)));
-  a_push_a_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) !(free_push_a) || (owned_q[free_push_a_page]));
-  a_push_b_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) !(free_push_b) || (owned_q[free_push_b_page]));
-  a_push_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(free_push_a && free_push_b) || (free_push_a_page != free_push_b_page));
-  a_push_not_popped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(free_pop && (free_push_a || free_push_b)) || (!(free_push_a && (free_push_a_page == free_head_page)) && !(free_push_b && (free_push_b_page == free_head_page))));
-  a_page_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(init_done) || ((free_count + owned_count) == PAGE_CNT_W'(PAGES)));
-
-  // Reads behind writer, owned pages
+  // Reads behind writer
   a_read_written :
   assert property (@(posedge clk) disable iff (!rst_n) !(read_valid) || (read_word < read_frame_words));
-  a_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) !(read_valid) || (owned_q[read_page]));
 
   // Final result before next header
   logic final_pending_q;
@@ -226,16 +170,7 @@ endmodule
 bind tg_ibm tg_ibm_chk u_ibm_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .init_done(free_init_done),
-    .free_count(free_count),
-    .free_pop(free_pop),
-    .free_head_page(free_head_page),
-    .free_push_a(free_push_a),
-    .free_push_a_page(free_push_a_page),
-    .free_push_b(free_push_b),
-    .free_push_b_page(free_push_b_page),
     .read_valid(read_valid),
-    .read_page(read_addr[tg_pkg::BUF_ADDR_W-1:tg_pkg::PAGE_OFFSET_W]),
     .read_word(read_word),
     .read_frame_words(frame_state[read_frame].words),
     .rx_beat_valid(rx_beat_valid),

@@ -1,6 +1,6 @@
 // Page life checks of one buffer manager: a page leaves the free list only
-// while free, comes back exactly once, and an ingress that has been quiet for
-// QUIET_CYCLES holds no page. The quiet time covers a flush, which drops the
+// while free, is read only while owned, comes back exactly once, and an
+// ingress that has been quiet for QUIET_CYCLES holds no page. The quiet time covers a flush, which drops the
 // queued frames one head at a time without a request.
 // verilator lint_off SYNCASYNCNET
 module tg_page_life_chk
@@ -19,6 +19,9 @@ module tg_page_life_chk
     input logic [PAGE_W-1:0] fl_push_a_page,
     input logic fl_push_b,
     input logic [PAGE_W-1:0] fl_push_b_page,
+
+    input logic read_valid,
+    input logic [PAGE_W-1:0] read_page,
 
     input logic rx_header,
     input logic rx_end,
@@ -109,6 +112,12 @@ module tg_page_life_chk
   a_page_push_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       fl_push_a && fl_push_b |-> fl_push_a_page != fl_push_b_page);
+  a_page_push_not_popped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fl_pop |-> !(fl_push_a && fl_push_a_page == fl_head_page) &&
+      !(fl_push_b && fl_push_b_page == fl_head_page));
+  a_page_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> owned_q[read_page]);
   a_page_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
       fl_init_done |-> fl_count + owned_count == PAGE_CNT_W'(PAGES));
@@ -129,6 +138,8 @@ bind tg_ibm tg_page_life_chk u_page_life_chk (
     .fl_push_a_page(u_free_list.push_a_page),
     .fl_push_b(u_free_list.push_b),
     .fl_push_b_page(u_free_list.push_b_page),
+    .read_valid(read_valid),
+    .read_page(read_addr[tg_pkg::BUF_ADDR_W-1:tg_pkg::PAGE_OFFSET_W]),
     .rx_header(rx_beat_valid && rx_beat.hdr),
     .rx_end(rx_beat_valid && rx_beat.eop),
     .fwd_final(fwd.valid && fwd.final_dec),
