@@ -104,12 +104,23 @@ def build_locked(command, folder, binary, stamp, digest, force, root, file_list)
 
 
 def assertion_lines(log_path):
-    """Failed assertions and error reports of either simulator in a simulation log."""
+    """Failed assertions and error reports of either simulator in a simulation log,
+    each with its indented continuation line (time and scope) where there is one."""
     if not os.path.exists(log_path):
         return [f"no simulation log {log_path}"]
+    found = []
+    continued = False
     with open(log_path, errors="replace") as log:
-        return [line.rstrip() for line in log
-                if "assertion failed" in line.lower() or re.search(r"\berror\b", line, re.I)]
+        for line in log:
+            if "assertion failed" in line.lower() or re.search(r"\berror\b", line, re.I):
+                found.append(line.strip())
+                continued = True
+            elif continued and line[:1].isspace() and line.strip():
+                found[-1] += " | " + line.strip()
+                continued = False
+            else:
+                continued = False
+    return found
 
 
 def run_all(args):
@@ -201,7 +212,11 @@ def main():
             faults.append(f"simulation exited with {result.returncode}, see {folder}/sim.log")
     except subprocess.TimeoutExpired:
         faults.append(f"simulation ran past {args.timeout} s")
-    faults += [f"assertion: {line}" for line in assertion_lines(os.path.join(folder, "sim.log"))]
+    fired = assertion_lines(os.path.join(folder, "sim.log"))
+    failures = len(faults) + len(fired)
+    faults += [f"assertion: {line}" for line in fired[:20]]
+    if len(fired) > 20:
+        faults.append(f"assertion: {len(fired) - 20} more in {folder}/sim.log")
     check = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "scripts", "check_top.py"),
                             folder, "--name", args.case], capture_output=True, text=True)
     lines = check.stdout.strip().splitlines()
@@ -209,13 +224,13 @@ def main():
         # The checker itself failed, which counts against the case
         print(check.stdout, end="")
         print(check.stderr[-2000:], end="")
-        print("\n".join(faults + [f"{args.case}: 0 passed, {1 + len(faults)} failed"]))
+        print("\n".join(faults + [f"{args.case}: 0 passed, {1 + failures} failed"]))
         return 1
-    if not faults:
+    if not failures:
         print(check.stdout, end="")
         return check.returncode
     counts = lines[-1].split(": ", 1)[1].split(", ")
-    lines[-1] = f"{args.case}: {counts[0]}, {int(counts[1].split()[0]) + len(faults)} failed"
+    lines[-1] = f"{args.case}: {counts[0]}, {int(counts[1].split()[0]) + failures} failed"
     print("\n".join(lines[:-1] + faults + lines[-1:]))
     return 1
 
