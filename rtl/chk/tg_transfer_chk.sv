@@ -7,8 +7,11 @@
 module tg_transfer_chk
   import tg_pkg::*;
 #(
-    // Every header at the buffer input takes a slot, dropped frames too, so a CPU
-    // copy held behind a full queue can see hundreds of later frames of its ingress.
+    // Every header at the buffer input takes a slot, dropped frames too, and no
+    // bound of the design limits how many arrive while a copy waits (a CPU copy
+    // waits on the CPU). A copy that leaves after its frame was pushed out fails
+    // a_header_known, so a short ring shows up as false failures. Hundreds of
+    // headers pass behind a copy in the buffer-full cases.
     parameter int unsigned TRACKED = 1024,
     parameter int unsigned SEQ_W   = 16
 ) (
