@@ -871,11 +871,18 @@ frame, so that the checks at the crossbar outputs can tell each copy's frame.
 Each property is written twice. The harness form is a set of immediate
 assertions with the ghost state it needs, because the proof flow reads no
 temporal operator. The concurrent form sits in a checker in ``rtl/chk``,
-listed in ``rtl/tg_chk.f``, and runs wherever that list is read: lint, the unit tests
-of the buffer manager and the framer, and every top-level case, four-state
-runs included. A case fails when any of them fires. In simulation a frame is told apart by
-the free-running stamp in its header beat instead of a sequence number in its
-data.
+listed in ``rtl/tg_chk.f``, and runs wherever that list is read: lint, the
+unit tests of the buffer manager and the framer, and every top-level case of
+the 4, 8 and 32-port builds, four-state runs included. A case fails when any
+assertion fires. In simulation a frame is told apart by the free-running stamp
+in its header beat instead of a sequence number in its data.
+
+The transfer checker keeps the newest 1,024 headers of each ingress, dropped
+frames included, because no bound of the design limits how many frames arrive
+while a copy waits (a copy to the CPU waits for as long as the CPU does not
+read). A copy that leaves after its frame has been pushed out is not found and
+fails ``a_header_known``, so a ring that is too short shows up as a false
+failure.
 
 .. list-table::
    :header-rows: 1
@@ -888,7 +895,10 @@ data.
    * - every page returns to the free list exactly once and none leaks
      - ``pages_*`` (``tg_formal_pages``, bound in each buffer manager)
      - bounded, depth 26
-     - ``tg_page_life_chk``
+     - ``tg_page_life_chk`` (``a_page_pop_free``, ``a_page_push_a_owned``,
+       ``a_page_push_b_owned``, ``a_page_push_once``,
+       ``a_page_push_not_popped``, ``a_page_counted``,
+       ``a_page_none_leak``)
    * - no egress takes two sources in a cycle
      - ``exclusive_*``
      - bounded, depth 26
@@ -902,11 +912,12 @@ data.
    * - order holds per ingress, egress and class
      - ``order_per_class``
      - bounded, depth 22
-     - ``tg_transfer_chk`` (``a_order_per_class``)
+     - ``tg_transfer_chk`` (``a_order_per_class``) at the egress and
+       ``tg_ibm_chk`` (``a_order``) at each copy's start
    * - a cut-through frame never underruns its egress
      - ``underrun_cut_through``
      - bounded, depth 20
-     - ``tg_underrun_chk``
+     - ``tg_underrun_chk`` (``a_frame_never_underruns``)
    * - a queue head is granted within the bound of rounds in the interface
        specification
      - ``round_*`` (``tg_formal_rounds``, bound in the arbiter)
