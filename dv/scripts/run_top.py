@@ -6,6 +6,7 @@ import fcntl
 import hashlib
 import importlib
 import os
+import re
 import subprocess
 import sys
 
@@ -74,7 +75,8 @@ def build(ports, build_root, force, root):
                "-MAKEFLAGS", "OPT_FAST=-O1",
                # Every run also writes coverage.dat into its folder for make coverage
                "--coverage-line", "--coverage-user",
-               "--top-module", "tg_tb_top", "-f", file_list, "-f", "dv/tb/tg_tb.f",
+               "--top-module", "tg_tb_top", "-f", file_list, "-f", "rtl/tg_chk.f",
+               "-f", "dv/tb/tg_tb.f",
                "-Mdir", folder, "-o", "tg_tb"]
     command += os.environ.get("TG_DV_VERILATOR_ARGS", "").split()
     digest = source_digest(root, file_list + " ".join(command))
@@ -104,6 +106,26 @@ def build_locked(command, folder, binary, stamp, digest, force, root, file_list)
     with open(stamp, "w") as handle:
         handle.write(digest)
     return binary
+
+
+def assertion_lines(log_path):
+    """Failed assertions and error reports of either simulator in a simulation log,
+    each with its indented continuation line (time and scope) where there is one."""
+    if not os.path.exists(log_path):
+        return [f"no simulation log {log_path}"]
+    found = []
+    continued = False
+    with open(log_path, errors="replace") as log:
+        for line in log:
+            if "assertion failed" in line.lower() or re.search(r"\berror\b", line, re.I):
+                found.append(line.strip())
+                continued = True
+            elif continued and line[:1].isspace() and line.strip():
+                found[-1] += " | " + line.strip()
+                continued = False
+            else:
+                continued = False
+    return found
 
 
 def run_all(args):
@@ -172,7 +194,8 @@ def main():
             print("TG_FOUR_STATE_SIM is not set, so the four-state run cannot start")
             print(f"{args.case}: 0 passed, 1 failed")
             return 1
-        files = f"-f rtl/tg_switch_{stimulus.num_ports}.f -f dv/tb/tg_tb.f"
+        files = (f"-f rtl/tg_switch_{stimulus.num_ports}.f -f rtl/tg_chk.f "
+                 "-f dv/tb/tg_tb.f")
         command = template.format(files=files, top="tg_tb_top", seed=args.seed).split()
         command += plusargs
         workdir = args.root
@@ -183,23 +206,38 @@ def main():
             return 1
         command = [binary] + plusargs
         workdir = folder
+    # Beyond the output checks, an exit code, a time-out or a line of the log
+    # in which a bound checker or the simulator reports an error fails the case
+    faults = []
     try:
         with open(os.path.join(folder, "sim.log"), "w") as log:
             result = subprocess.run(command, cwd=workdir, stdout=log, stderr=subprocess.STDOUT,
                                     timeout=args.timeout)
         if result.returncode != 0:
-            print(f"simulation exited with {result.returncode}, see {folder}/sim.log")
+            faults.append(f"simulation exited with {result.returncode}, see {folder}/sim.log")
     except subprocess.TimeoutExpired:
-        print(f"simulation ran past {args.timeout} s")
+        faults.append(f"simulation ran past {args.timeout} s")
+    fired = assertion_lines(os.path.join(folder, "sim.log"))
+    failures = len(faults) + len(fired)
+    faults += [f"assertion: {line}" for line in fired[:20]]
+    if len(fired) > 20:
+        faults.append(f"assertion: {len(fired) - 20} more in {folder}/sim.log")
     check = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "scripts", "check_top.py"),
                             folder, "--name", args.case], capture_output=True, text=True)
-    print(check.stdout, end="")
     lines = check.stdout.strip().splitlines()
-    if check.returncode != 0 and not (lines and lines[-1].startswith(f"{args.case}: ")):
+    if not (lines and lines[-1].startswith(f"{args.case}: ")):
         # The checker itself failed, which counts against the case
+        print(check.stdout, end="")
         print(check.stderr[-2000:], end="")
-        print(f"{args.case}: 0 passed, 1 failed")
-    return check.returncode
+        print("\n".join(faults + [f"{args.case}: 0 passed, {1 + failures} failed"]))
+        return 1
+    if not failures:
+        print(check.stdout, end="")
+        return check.returncode
+    counts = lines[-1].split(": ", 1)[1].split(", ")
+    lines[-1] = f"{args.case}: {counts[0]}, {int(counts[1].split()[0]) + failures} failed"
+    print("\n".join(lines[:-1] + faults + lines[-1:]))
+    return 1
 
 
 if __name__ == "__main__":
