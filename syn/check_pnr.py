@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""Pass or fail one routed unit from the layout flow's reports."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+ENDPOINT = re.compile(
+    r"^(\S+) \(([^)]*)\)\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s+"
+    r"(-?\d+(?:\.\d+)?) \((MET|VIOLATED)\)$"
+)
+# Lines of report_checks -format end that carry no endpoint
+FRAME = re.compile(
+    r"^$|^No paths found\.$|^(max|min)_delay/(setup|hold) group \S+$"
+    r"|^\s*Required\s+Actual$|^Endpoint\s+Delay\s+Delay\s+Slack$|^-+$"
+)
+
+
+class ReportError(Exception):
+    pass
+
+
+def endpoint_slacks(path):
+    if not path.is_file():
+        raise ReportError(f"{path} missing")
+    slacks = []
+    for line in path.read_text().splitlines():
+        line = line.rstrip()
+        match = ENDPOINT.match(line)
+        if match:
+            slacks.append(float(match.group(5)))
+        elif not FRAME.match(line):
+            raise ReportError(f"{path}: unparsed line: {line!r}")
+    return slacks
+
+
+def corner_figures(reports, corner, delay):
+    base = reports / f"6_signoff_{corner}_{delay}"
+    worst = endpoint_slacks(Path(f"{base}_worst.rpt"))
+    if not worst:
+        raise ReportError(f"{base}_worst.rpt has no constrained endpoint")
+    violators = endpoint_slacks(Path(f"{base}_violators.rpt"))
+    if any(slack >= 0 for slack in violators):
+        raise ReportError(f"{base}_violators.rpt lists a met endpoint")
+    return min(worst), sum(violators), len(violators)
+
+
+def router_violations(reports, logs):
+    drc = reports / "5_route_drc.rpt"
+    log = logs / "5_2_route.log"
+    if not drc.is_file() or not log.is_file():
+        raise ReportError(f"{drc} or {log} missing")
+    markers = sum(1 for line in drc.read_text().splitlines()
+                  if line.startswith("violation type"))
+    counts = re.findall(r"Number of violations = (\d+)\.", log.read_text())
+    if not counts:
+        raise ReportError(f"{log} gives no violation count")
+    return max(markers, int(counts[-1]))
+
+
+def routed_nets(reports):
+    path = reports / "6_signoff_nets.rpt"
+    if not path.is_file():
+        raise ReportError(f"{path} missing")
+    match = re.match(r"nets (\d+) unrouted (\d+)$", path.read_text().splitlines()[0])
+    if not match:
+        raise ReportError(f"{path}: unparsed first line")
+    return int(match.group(1)), int(match.group(2))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--reports", type=Path, required=True)
+    parser.add_argument("--logs", type=Path, required=True)
+    parser.add_argument("--unit", required=True)
+    args = parser.parse_args()
+
+    failures = []
+    lines = [f"unit {args.unit}"]
+    try:
+        metrics = json.loads((args.logs / "6_report.json").read_text())
+        cells = metrics["finish__design__instance__count__stdcell"]
+        lines.append(f"standard cells after routing {cells}")
+
+        for corner in CORNERS:
+            for delay, check in (("max", "setup"), ("min", "hold")):
+                worst, total, count = corner_figures(args.reports, corner, delay)
+                lines.append(f"{corner} {check} WNS {worst:.1f} ps TNS {total:.1f} ps "
+                             f"failing endpoints {count}")
+                if worst < 0:
+                    failures.append(f"{corner} {check} slack {worst:.1f} ps")
+
+        drc = router_violations(args.reports, args.logs)
+        lines.append(f"router DRC violations {drc}")
+        if drc:
+            failures.append(f"{drc} router DRC violations")
+
+        nets, unrouted = routed_nets(args.reports)
+        lines.append(f"nets {nets} routed {nets - unrouted}")
+        if unrouted or nets == 0:
+            failures.append(f"{unrouted} of {nets} nets unrouted")
+    except (ReportError, OSError, KeyError, ValueError, IndexError) as error:
+        failures.append(f"no result: {error}")
+
+    print("\n".join(lines))
+    for failure in failures:
+        print(f"FAILED: {failure}")
+    print(f"layout check {args.unit}: {'fail' if failures else 'pass'}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

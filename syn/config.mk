@@ -1,0 +1,34 @@
+# Layout of one unit of the switch on ASAP7, for every unit and size alike.
+# The caller gives DESIGN_NAME, SYNTH_NETLIST_FILES (the synthesized unit)
+# and WORK_HOME.
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(SYN_DIR)tg_switch.sdc
+
+# Slow corner for repair and reports, fast corner checked alongside
+export CORNER = WC
+export CORNERS = WC BC
+
+# Buffer RAMs, mapped by the RAM wrapper; they have one Liberty view each
+export ADDITIONAL_LEFS = \
+	$(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = \
+	$(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# Per-corner slack and routed-net reports for the sign-off check
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
