@@ -94,13 +94,14 @@ four-state:
 UNIT ?= tg_switch
 SIZE ?= 32
 SYNTH_UNIT_DIR := $(BUILD)/synth-unit/$(UNIT)-$(SIZE)
+SYNTH_UNIT_FLAGS ?=
 
 .PHONY: synth-unit
 synth-unit:
 	@mkdir -p $(SYNTH_UNIT_DIR)
 	@command -v $(GATESYN) > /dev/null || { echo "synth-unit: $(GATESYN) not found"; exit 1; }
 	@for lib in $(SYNTH_LIBS); do [ -f $$lib ] || { echo "synth-unit: $$lib missing"; exit 1; }; done
-	$(GATESYN) --top $(UNIT) --threads $(SYNTH_THREADS) --same-polarity -D TG_RAM_MACROS \
+	$(GATESYN) --top $(UNIT) --threads $(SYNTH_THREADS) --same-polarity -D TG_RAM_MACROS $(SYNTH_UNIT_FLAGS) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/$(TOP).sdc -f rtl/$(TOP)_$(SIZE).f \
 	  -o $(SYNTH_UNIT_DIR)/$(UNIT).v --stat $(SYNTH_UNIT_DIR)/cells.txt > $(SYNTH_UNIT_DIR)/synth.log 2>&1 \
 	  || { tail -n 40 $(SYNTH_UNIT_DIR)/synth.log; exit 1; }
@@ -109,3 +110,91 @@ synth-unit:
 	@cat $(SYNTH_UNIT_DIR)/timing.txt $(SYNTH_UNIT_DIR)/cells.txt > $(SYNTH_UNIT_DIR)/report.txt
 	@grep -E 'FLOW-04[0-6]' $(SYNTH_UNIT_DIR)/report.txt
 	@echo "synth-unit: report in $(SYNTH_UNIT_DIR)/report.txt"
+
+# Place and route of one unit
+#
+# make pnr UNIT=<module> [SIZE=32] synthesizes the unit as synth-unit does,
+# with the inner stages kept for the equivalence check, then runs the stock
+# OpenROAD flow on that netlist with the router in place of openroad, under
+# syn/config.mk and syn/tg_switch.sdc. syn/check_pnr.py passes the layout
+# only with every net routed, no router DRC violation and no negative setup
+# or hold slack at either corner. The routed netlist is then proved equal to
+# the RTL. Both must pass; the summary is build/pnr/<module>-<size>/report.txt.
+
+LAYPNR ?= /usr/local/bin/laypnr
+EQCHECK ?= eqcheck
+PNR_CORES ?= 2
+PNR_EQ_BUDGET_S ?= 3600
+PNR_DIR := $(BUILD)/pnr/$(UNIT)-$(SIZE)
+PNR_FLOW := $(CURDIR)/$(PNR_DIR)/flow
+PNR_RESULTS := $(PNR_FLOW)/results/asap7/$(UNIT)/base
+PNR_REPORTS := $(PNR_FLOW)/reports/asap7/$(UNIT)/base
+PNR_LOGS := $(PNR_FLOW)/logs/asap7/$(UNIT)/base
+PNR_EQ := $(PNR_DIR)/eq
+
+.PHONY: pnr pnr-flow pnr-eq
+pnr:
+	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
+	@command -v $(EQCHECK) > /dev/null || { echo "pnr: $(EQCHECK) not found"; exit 1; }
+	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: no flow in FLOW_HOME ($(FLOW_HOME))"; exit 1; }
+	@rm -rf $(PNR_DIR) $(SYNTH_UNIT_DIR)
+	@mkdir -p $(PNR_DIR)
+	@$(MAKE) synth-unit UNIT=$(UNIT) SIZE=$(SIZE) SYNTH_THREADS=$(PNR_CORES) \
+	  SYNTH_UNIT_FLAGS="--stages $(SYNTH_UNIT_DIR)/stages"
+	@status=0; \
+	$(MAKE) pnr-flow || status=1; \
+	$(MAKE) pnr-eq || status=1; \
+	cat $(PNR_DIR)/check.txt $(PNR_EQ)/verdict.txt > $(PNR_DIR)/report.txt 2> /dev/null || status=1; \
+	echo "pnr: summary in $(PNR_DIR)/report.txt"; \
+	[ $$status -eq 0 ] && echo "pnr $(UNIT)-$(SIZE): pass" || { echo "pnr $(UNIT)-$(SIZE): fail"; exit 1; }
+
+# The flow is a make of its own, so none of this make's variables reach it
+pnr-flow:
+	@echo "pnr: layout of $(UNIT) ($(SIZE)-port build), log $(PNR_DIR)/flow.log"
+	@cd $(PNR_DIR) && env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
+	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$(UNIT) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_UNIT_DIR)/$(UNIT).v \
+	  WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+	  > flow.log 2>&1 \
+	  || { tail -n 30 $(PNR_DIR)/flow.log; echo "layout check $(UNIT): fail (flow stopped)" > $(PNR_DIR)/check.txt; exit 1; }
+	@$(PYTHON) -B syn/check_pnr.py --unit $(UNIT) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
+	  > $(PNR_DIR)/check.txt; status=$$?; cat $(PNR_DIR)/check.txt; exit $$status
+
+# The checker refuses inputs in its working folder, so they go one below.
+# An x in the RTL (an index past the end, an x default) may take any value
+# in the netlist; the job says so only where the reference names one.
+PNR_EQ_FLAGS = $(addprefix --lib ,$(SYNTH_LIBS)) -D TG_RAM_MACROS -f rtl/$(TOP)_$(SIZE).f
+
+pnr-eq:
+	@rm -rf $(PNR_EQ)
+	@mkdir -p $(PNR_EQ)/in
+	@echo "fail: no equivalence run" > $(PNR_EQ)/verdict.txt
+	@[ -f $(PNR_RESULTS)/6_final.v ] || { echo "equivalence: no routed netlist" | tee $(PNR_EQ)/verdict.txt; exit 1; }
+	@$(GATESYN) ref --top $(UNIT) $(PNR_EQ_FLAGS) -o $(PNR_EQ)/in/ref.v \
+	  --findings $(PNR_EQ)/in/findings.txt > $(PNR_EQ)/ref.log 2>&1 \
+	  || { tail -n 20 $(PNR_EQ)/ref.log; echo "equivalence: no reference" | tee $(PNR_EQ)/verdict.txt; exit 1; }
+	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/net.v
+	@cp -r $(SYNTH_UNIT_DIR)/stages $(PNR_EQ)/in/stages
+	@golden_x=free; \
+	if grep -Eq '^(x|undriven|full_case|parallel_case) ' $(PNR_EQ)/in/findings.txt; then golden_x=dont_care; fi; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(UNIT)'"; \
+	  echo "verilog_design2_top: '$(UNIT)'"; \
+	  printf "liberty_files: ["; printf "'%s', " $(SYNTH_LIBS) | sed 's/, $$//'; echo "]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $$golden_x"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(PNR_EQ_BUDGET_S)"; \
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "log_file: 'eq.log'"; \
+	} > $(PNR_EQ)/job.yaml
+	@echo "pnr: equivalence of the routed $(UNIT) with its RTL, log $(PNR_EQ)/run.log"
+	@cd $(PNR_EQ) && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
+	verdict=$$(grep -o 'Verdict: .*' run.log | tail -n 1 | cut -c1-160); \
+	if [ $$status -eq 0 ]; then result=pass; else result=fail; fi; \
+	echo "equivalence $(UNIT): $$result (exit $$status) $${verdict:-no verdict}" | tee verdict.txt; \
+	[ $$status -eq 0 ]
