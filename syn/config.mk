@@ -12,7 +12,7 @@ export SDC_FILE = $(SYN_DIR)tg_switch.sdc
 export CORNER = WC
 export CORNERS = WC BC
 
-# Buffer RAMs, mapped by the RAM wrapper; they have one Liberty view each
+# RAMs, mapped by the RAM wrapper; they have one Liberty view each
 export ADDITIONAL_LEFS = \
 	$(PLATFORM_DIR)/lef/fakeram_256x128.lef \
 	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
@@ -22,7 +22,10 @@ export ADDITIONAL_LIBS = \
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# The macros' pins lie along one edge at a fine pitch, so each macro keeps
+# 10 um clear for their escape
+export MACRO_PLACE_HALO = 10 10
 
 # Floorplan
 export CORE_UTILIZATION = 45
@@ -32,3 +35,10 @@ export PLACE_DENSITY = 0.60
 
 # Per-corner slack and routed-net reports for the sign-off check
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
+
+# Units whose pins, not their cells, set the die: the time base fans the time
+# out to every port, about 7,000 pins at 32 ports
+ifeq ($(DESIGN_NAME),tg_time_base)
+export CORE_UTILIZATION = 15
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
