@@ -132,8 +132,26 @@ PNR_REPORTS := $(PNR_FLOW)/reports/asap7/$(UNIT)/base
 PNR_LOGS := $(PNR_FLOW)/logs/asap7/$(UNIT)/base
 PNR_EQ := $(PNR_DIR)/eq
 
-.PHONY: pnr pnr-flow pnr-eq
+# Without UNIT, make pnr takes every unit of PNR_UNITS (module:size) in turn,
+# then the gate-level runs, and fails if any of them failed
+PNR_UNITS ?= tg_rx_mac:32 tg_time_base:32 tg_cpu_port:32 tg_lookup_copy:32 \
+	tg_egress:32 tg_update_engine:32 tg_ctrl:8 tg_ibm:8 tg_arbiter:8 tg_xbar:8
+
+.PHONY: pnr pnr-unit pnr-flow pnr-eq
+ifeq ($(origin UNIT),command line)
+pnr: pnr-unit
+else
 pnr:
+	@failed=0; \
+	for entry in $(PNR_UNITS); do \
+	  $(MAKE) pnr-unit UNIT=$${entry%%:*} SIZE=$${entry##*:} || failed=$$((failed + 1)); \
+	done; \
+	$(MAKE) gate-level || failed=$$((failed + 1)); \
+	echo "pnr: $$failed failed"; \
+	[ $$failed -eq 0 ]
+endif
+
+pnr-unit:
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
 	@command -v $(EQCHECK) > /dev/null || { echo "pnr: $(EQCHECK) not found"; exit 1; }
 	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: no flow in FLOW_HOME ($(FLOW_HOME))"; exit 1; }
@@ -144,7 +162,8 @@ pnr:
 	@status=0; \
 	$(MAKE) pnr-flow || status=1; \
 	$(MAKE) pnr-eq || status=1; \
-	cat $(PNR_DIR)/check.txt $(PNR_EQ)/verdict.txt > $(PNR_DIR)/report.txt 2> /dev/null || status=1; \
+	{ echo "synthesized cells $$(awk '/ cells$$/ { print $$1; exit }' $(SYNTH_UNIT_DIR)/cells.txt)"; \
+	  cat $(PNR_DIR)/check.txt $(PNR_EQ)/verdict.txt; } > $(PNR_DIR)/report.txt 2> /dev/null || status=1; \
 	echo "pnr: summary in $(PNR_DIR)/report.txt"; \
 	[ $$status -eq 0 ] && echo "pnr $(UNIT)-$(SIZE): pass" || { echo "pnr $(UNIT)-$(SIZE): fail"; exit 1; }
 
@@ -155,8 +174,8 @@ pnr-flow:
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$(UNIT) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_UNIT_DIR)/$(UNIT).v \
 	  WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
-	  > flow.log 2>&1 \
-	  || { tail -n 30 $(PNR_DIR)/flow.log; echo "layout check $(UNIT): fail (flow stopped)" > $(PNR_DIR)/check.txt; exit 1; }
+	  > $(CURDIR)/$(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -n 30 $(CURDIR)/$(PNR_DIR)/flow.log; echo "layout check $(UNIT): fail (flow stopped)" > $(CURDIR)/$(PNR_DIR)/check.txt; exit 1; }
 	@$(PYTHON) -B syn/check_pnr.py --unit $(UNIT) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
 	  > $(PNR_DIR)/check.txt; status=$$?; cat $(PNR_DIR)/check.txt; exit $$status
 
@@ -198,3 +217,53 @@ pnr-eq:
 	if [ $$status -eq 0 ]; then result=pass; else result=fail; fi; \
 	echo "equivalence $(UNIT): $$result (exit $$status) $${verdict:-no verdict}" | tee verdict.txt; \
 	[ $$status -eq 0 ]
+
+# Gate-level runs
+#
+# The 4-port build is synthesized as synth-unit does (make synth-unit
+# UNIT=tg_switch SIZE=4), then run with the PDK's cell models and the RAM
+# models of dv/gate/. gate-reset starts every flop and RAM word at X and
+# fails unless each control output is known from a few cycles into reset on.
+# gate-test runs one top-level case on the netlist, from a random two-state
+# start as the four-state runs do, since the testbench's log takes no X.
+
+GATE_SIZE := 4
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST := $(BUILD)/synth-unit/tg_switch-$(GATE_SIZE)/tg_switch.v
+GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_FILES = +define+TG_NUM_PORTS=$(GATE_SIZE) +define+TG_PAGES_PER_PORT=8 rtl/tg_pkg.sv \
+	$(GATE_NETLIST) dv/gate/fakeram_256x128.sv dv/gate/fakeregfile_128x64.sv \
+	$(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+GATE_SIM := poppy sim -nospecify
+GATE_CASE ?= gate_unicast
+GATE_SEED ?= 1
+
+.PHONY: gate-level gate-netlist gate-reset gate-test
+gate-level: gate-reset gate-test
+
+gate-netlist:
+	@[ -f $(GATE_NETLIST) ] || $(MAKE) synth-unit UNIT=tg_switch SIZE=$(GATE_SIZE)
+
+gate-reset: gate-netlist
+	@mkdir -p $(GATE_DIR)
+	@command -v poppy > /dev/null || { echo "gate-reset: poppy not found"; exit 1; }
+	@log=$(GATE_DIR)/reset.log; \
+	if $(GATE_SIM) $(GATE_FILES) dv/gate/tg_gate_reset_tb.sv --top tg_gate_reset_tb > $$log 2>&1 \
+	   && grep -Eq '^gate-reset: 1 passed, 0 failed$$' $$log; then \
+	  echo "gate-reset: pass (log $$log)"; \
+	else \
+	  tail -n 15 $$log; echo "gate-reset: fail (log $$log)"; exit 1; \
+	fi
+
+gate-test: gate-netlist
+	@mkdir -p $(GATE_DIR)
+	@command -v poppy > /dev/null || { echo "gate-test: poppy not found"; exit 1; }
+	@log=$(GATE_DIR)/$(GATE_CASE).log; \
+	if TG_GATE_SIM="$(GATE_SIM) {files} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module tg_switch" \
+	     $(PYTHON) -B dv/scripts/run_gate.py $(GATE_CASE) --seed $(GATE_SEED) --files "$(GATE_FILES)" \
+	     --build $(CURDIR)/$(GATE_DIR) > $$log 2>&1 \
+	   && grep -Eq "^$(GATE_CASE): [1-9][0-9]* passed, 0 failed$$" $$log; then \
+	  echo "gate-test/$(GATE_CASE): pass (log $$log)"; \
+	else \
+	  tail -n 15 $$log; echo "gate-test/$(GATE_CASE): fail (log $$log)"; exit 1; \
+	fi
