@@ -27,6 +27,11 @@ export GDS_ALLOW_EMPTY = fake.*
 # 10 um clear for their escape
 export MACRO_PLACE_HALO = 10 10
 
+# Vias may land inside M4 pins, which the macros' pins are; without this the
+# router left twice as many faults at the register file pins
+export VIA_IN_PIN_MIN_LAYER = M4
+export VIA_IN_PIN_MAX_LAYER = M5
+
 # Floorplan
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
