@@ -80,11 +80,21 @@ def main():
 
     failures = []
     lines = [f"unit {args.unit}"]
-    try:
-        metrics = json.loads((args.logs / "6_report.json").read_text())
-        cells = metrics["finish__design__instance__count__stdcell"]
-        lines.append(f"standard cells after routing {cells}")
 
+    # Each section stands alone, so a layout that stopped early still shows
+    # how far it got
+    def section(body):
+        try:
+            body()
+        except (ReportError, OSError, KeyError, ValueError, IndexError) as error:
+            failures.append(f"no result: {error}")
+
+    def cells():
+        metrics = json.loads((args.logs / "6_report.json").read_text())
+        lines.append("standard cells after routing "
+                     f"{metrics['finish__design__instance__count__stdcell']}")
+
+    def timing():
         for corner in CORNERS:
             for delay, check in (("max", "setup"), ("min", "hold")):
                 worst, total, count = corner_figures(args.reports, corner, delay)
@@ -93,17 +103,20 @@ def main():
                 if worst < 0:
                     failures.append(f"{corner} {check} slack {worst:.1f} ps")
 
-        drc = router_violations(args.reports, args.logs)
-        lines.append(f"router DRC violations {drc}")
-        if drc:
-            failures.append(f"{drc} router DRC violations")
+    def drc():
+        count = router_violations(args.reports, args.logs)
+        lines.append(f"router DRC violations {count}")
+        if count:
+            failures.append(f"{count} router DRC violations")
 
-        nets, unrouted = routed_nets(args.reports)
-        lines.append(f"nets {nets} routed {nets - unrouted}")
-        if unrouted or nets == 0:
-            failures.append(f"{unrouted} of {nets} nets unrouted")
-    except (ReportError, OSError, KeyError, ValueError, IndexError) as error:
-        failures.append(f"no result: {error}")
+    def nets():
+        total, unrouted = routed_nets(args.reports)
+        lines.append(f"nets {total} routed {total - unrouted}")
+        if unrouted or total == 0:
+            failures.append(f"{unrouted} of {total} nets unrouted")
+
+    for body in (cells, timing, drc, nets):
+        section(body)
 
     print("\n".join(lines))
     for failure in failures:
