@@ -170,14 +170,20 @@ pnr-unit:
 # The flow is a make of its own, so none of this make's variables reach it
 pnr-flow:
 	@echo "pnr: layout of $(UNIT) ($(SIZE)-port build), log $(PNR_DIR)/flow.log"
-	@cd $(PNR_DIR) && env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
+	@flow=0; \
+	cd $(PNR_DIR) && env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$(UNIT) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_UNIT_DIR)/$(UNIT).v \
 	  WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
-	  > $(CURDIR)/$(PNR_DIR)/flow.log 2>&1 \
-	  || { tail -n 30 $(CURDIR)/$(PNR_DIR)/flow.log; echo "layout check $(UNIT): fail (flow stopped)" > $(CURDIR)/$(PNR_DIR)/check.txt; exit 1; }
-	@$(PYTHON) -B syn/check_pnr.py --unit $(UNIT) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
-	  > $(PNR_DIR)/check.txt; status=$$?; cat $(PNR_DIR)/check.txt; exit $$status
+	  > $(CURDIR)/$(PNR_DIR)/flow.log 2>&1 || flow=1; \
+	cd $(CURDIR); \
+	$(PYTHON) -B syn/check_pnr.py --unit $(UNIT) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
+	  > $(PNR_DIR)/check.txt; status=$$?; \
+	if [ $$flow -ne 0 ]; then \
+	  grep -E '^\[ERROR|^Error' $(PNR_DIR)/flow.log | head -n 3 | sed 's/^/flow stopped: /' >> $(PNR_DIR)/check.txt; \
+	  status=1; \
+	fi; \
+	cat $(PNR_DIR)/check.txt; exit $$status
 
 # The checker refuses inputs in its working folder, so they go one below.
 # An x in the RTL (an index past the end, an x default) may take any value
