@@ -230,8 +230,9 @@ pnr-eq:
 # UNIT=tg_switch SIZE=4), then run with the PDK's cell models and the RAM
 # models of dv/gate/. gate-reset starts every flop and RAM word at X and
 # fails unless each control output is known from a few cycles into reset on.
-# gate-test runs one top-level case on the netlist, from a random two-state
-# start as the four-state runs do, since the testbench's log takes no X.
+# gate-test runs one top-level case on the netlist, also from X. In the cell
+# models the reset clears a flop at time 0, so the testbench's log sees no X
+# there, where the RTL's edge-triggered clears would leave one.
 
 GATE_SIZE := 4
 GATE_DIR := $(BUILD)/gate
@@ -265,7 +266,7 @@ gate-test: gate-netlist
 	@mkdir -p $(GATE_DIR)
 	@command -v poppy > /dev/null || { echo "gate-test: poppy not found"; exit 1; }
 	@log=$(GATE_DIR)/$(GATE_CASE).log; \
-	if TG_GATE_SIM="$(GATE_SIM) {files} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module tg_switch" \
+	if TG_GATE_SIM="$(GATE_SIM) {files} --top {top} --seed {seed}" \
 	     $(PYTHON) -B dv/scripts/run_gate.py $(GATE_CASE) --seed $(GATE_SEED) --files "$(GATE_FILES)" \
 	     --build $(CURDIR)/$(GATE_DIR) > $$log 2>&1 \
 	   && grep -Eq "^$(GATE_CASE): [1-9][0-9]* passed, 0 failed$$" $$log; then \
