@@ -41,9 +41,12 @@ export PLACE_DENSITY = 0.60
 # Per-corner slack and routed-net reports for the sign-off check
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
 
-# Units whose pins, not their cells, set the die: the time base fans the time
-# out to every port, about 7,000 pins at 32 ports
+# Units whose pins, not their cells, set the die take every track for pins.
+# The time base fans the time out to every port, about 7,000 pins at 32
+# ports, and also needs a larger die. The crossbar has about 3,400 at 8.
+ifneq ($(filter $(DESIGN_NAME),tg_time_base tg_xbar),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 ifeq ($(DESIGN_NAME),tg_time_base)
 export CORE_UTILIZATION = 15
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
