@@ -177,10 +177,12 @@ pnr-flow:
 	  WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
 	  > $(CURDIR)/$(PNR_DIR)/flow.log 2>&1 || flow=1; \
 	cd $(CURDIR); \
+	status=0; \
 	$(PYTHON) -B syn/check_pnr.py --unit $(UNIT) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
-	  > $(PNR_DIR)/check.txt; status=$$?; \
+	  > $(PNR_DIR)/check.txt || status=1; \
 	if [ $$flow -ne 0 ]; then \
-	  grep -E '^\[ERROR|^Error' $(PNR_DIR)/flow.log | head -n 3 | sed 's/^/flow stopped: /' >> $(PNR_DIR)/check.txt; \
+	  { grep -E '^\[ERROR|^Error' $(PNR_DIR)/flow.log || true; } | head -n 3 \
+	    | sed 's/^/flow stopped: /' >> $(PNR_DIR)/check.txt; \
 	  status=1; \
 	fi; \
 	cat $(PNR_DIR)/check.txt; exit $$status
@@ -218,8 +220,9 @@ pnr-eq:
 	  echo "log_file: 'eq.log'"; \
 	} > $(PNR_EQ)/job.yaml
 	@echo "pnr: equivalence of the routed $(UNIT) with its RTL, log $(PNR_EQ)/run.log"
-	@cd $(PNR_EQ) && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
-	verdict=$$(grep -o 'Verdict: .*' run.log | tail -n 1 | cut -c1-160); \
+	@status=0; \
+	cd $(PNR_EQ) && $(EQCHECK) --config job.yaml > run.log 2>&1 || status=$$?; \
+	verdict=$$({ grep -o 'Verdict: .*' run.log || true; } | tail -n 1 | cut -c1-160); \
 	if [ $$status -eq 0 ]; then result=pass; else result=fail; fi; \
 	echo "equivalence $(UNIT): $$result (exit $$status) $${verdict:-no verdict}" | tee verdict.txt; \
 	[ $$status -eq 0 ]
