@@ -77,9 +77,9 @@ module tg_gate_reset_tb;
   // only while that valid is asserted
   function automatic bit control_unknown();
     bit unknown;
-    unknown = $isunknown(tx_ctrl) || $isunknown(s_tready) || $isunknown(m_tvalid)
-        || $isunknown(awready) || $isunknown(wready) || $isunknown(bvalid)
-        || $isunknown(arready) || $isunknown(rvalid) || $isunknown(pps_out);
+    unknown = $isunknown(tx_ctrl) || $isunknown(s_tready) || $isunknown(m_tvalid) ||
+        $isunknown(awready) || $isunknown(wready) || $isunknown(bvalid) || $isunknown(arready) ||
+        $isunknown(rvalid) || $isunknown(pps_out);
     if (m_tvalid === 1'b1) begin
       unknown |= $isunknown(m_tkeep) || $isunknown(m_tlast);
     end
@@ -106,9 +106,10 @@ module tg_gate_reset_tb;
       if (control_unknown()) begin
         control_failures <= control_failures + 1;
         if (control_failures < 10) begin
-          $display("cycle %0d (reset %s): unknown control output: tx_ctrl %b s_tready %b m_tvalid %b awready %b wready %b bvalid %b arready %b rvalid %b pps_out %b",
-                   cycle, rst_n ? "released" : "asserted", tx_ctrl, s_tready, m_tvalid,
-                   awready, wready, bvalid, arready, rvalid, pps_out);
+          $display(
+              "cycle %0d (reset %s): unknown control output: tx_ctrl %b s_tready %b m_tvalid %b awready %b wready %b bvalid %b arready %b rvalid %b pps_out %b",
+              cycle, rst_n ? "released" : "asserted", tx_ctrl, s_tready, m_tvalid, awready, wready,
+              bvalid, arready, rvalid, pps_out);
         end
       end
       if (rst_n && $isunknown(tx_data)) begin
