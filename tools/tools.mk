@@ -251,8 +251,11 @@ GATE_SEED ?= 1
 .PHONY: gate-level gate-netlist gate-reset gate-test
 gate-level: gate-reset gate-test
 
-gate-netlist:
-	@[ -f $(GATE_NETLIST) ] || $(MAKE) synth-unit UNIT=tg_switch SIZE=$(GATE_SIZE)
+# A netlist older than any RTL source or the constraints is made again
+gate-netlist: $(GATE_NETLIST)
+
+$(GATE_NETLIST): $(shell find rtl \( -path rtl/chk -o -name tg_chk.f \) -prune -o \( -name '*.sv' -o -name '*.f' \) -print) syn/$(TOP).sdc
+	@$(MAKE) synth-unit UNIT=tg_switch SIZE=$(GATE_SIZE)
 
 gate-reset: gate-netlist
 	@mkdir -p $(GATE_DIR)
