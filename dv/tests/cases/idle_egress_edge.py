@@ -1,0 +1,96 @@
+"""A frame to an egress whose previous frame is still leaving, its SOF swept across that /T/."""
+
+from common import COUNTERS, SPEED_10G, SPEED_25G, configure, frame_cycles, new_case, source
+from common import station, unicast_entries
+from model import packets
+from model import timebase as tb
+
+# Per speed: the ingress of the previous frame, the ingress of the new one, and the egress
+PAIRS = {SPEED_10G: (0, 1, 2), SPEED_25G: (4, 5, 6)}
+PORTS_10G = (0, 1, 2, 3)
+OFFSETS = range(-24, 25)
+# Long enough that the new SOF always follows the previous one by more than five cycles
+PREVIOUS_SIZES = (128, 129, 200, 300)
+PAIR_CYCLES = 700
+
+
+def strobe_count(cycle, count, speed, phase):
+    """Cycle of the count-th strobe after the strobe cycle given."""
+    while count:
+        cycle += 1
+        count -= tb.pattern_valid(cycle, speed, phase)
+    return cycle
+
+
+def terminate_cycle(start, lane, length, speed, phase):
+    """Cycle whose word carries the /T/ of a frame whose /S/ word is taken at start."""
+    return strobe_count(start, (lane + 8 + length) // 16, speed, phase)
+
+
+def fast_expected(offset):
+    """Fast path is owed once the previous /T/ has been taken before the new SOF.
+
+    An egress with nothing queued, connected or in its FIFO is idle, and by the new frame's
+    decision every word of the previous frame has left the pins.
+    """
+    return offset >= 1
+
+
+def build(seed, ports=8):
+    speeds = {port: SPEED_10G for port in PORTS_10G}
+    stimulus, rng = new_case("idle_egress_edge", ports, seed, speeds)
+    configure(stimulus)
+    unicast_entries(stimulus, [egress for _, _, egress in PAIRS.values()])
+    stimulus.go()
+
+    tag = 0
+    cycle = 40
+    pairs = []
+    for speed, (first, second, egress) in PAIRS.items():
+        phase = stimulus.pcs[egress]["tx_phase"]
+        for offset in OFFSETS:
+            size = rng.choice(PREVIOUS_SIZES)
+            sof = cycle + rng.randrange(tb.PATTERN_PERIOD)
+            # The previous frame goes by the fast path, so its /T/ cycle follows from its SOF
+            # whichever lane its /S/ took at the ingress
+            start = tb.first_strobe(sof + tb.L_LAUNCH[speed], speed, phase)
+            end = terminate_cycle(start, 8, size, speed, phase)
+            data = packets.test_frame(station(egress), source(first), size, tag)
+            previous = stimulus.frame(first, sof, data, lane=rng.choice((0, 8)))
+            tag += 1
+            data = packets.test_frame(station(egress), source(second), 64, tag)
+            later = stimulus.frame(second, end + offset, data, lane=rng.choice((0, 8)))
+            tag += 1
+            pairs.append((previous, later))
+            cycle += PAIR_CYCLES
+    stimulus.notes["pairs"] = pairs
+    stimulus.read_counters(range(stimulus.num_ports), COUNTERS, cycle=cycle + 2000)
+    return stimulus
+
+
+def check(tally, expected, log, matcher, scenario):
+    """The new frame must take the fast path, on the launch cycle, wherever the rule owes it."""
+    departures = {copy.frame_id: (copy, frame) for copy, frame in matcher.matched}
+    tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
+    swept = {}
+    for previous, later in scenario["notes"]["pairs"]:
+        if previous not in departures or later not in departures:
+            tally.check("edge", False, f"pair {previous}, {later} not both delivered")
+            continue
+        copy, frame = departures[previous]
+        phase = tx_phase[copy.egress]
+        end = terminate_cycle(frame.cycle, frame.lane, len(frame.data), copy.egress_speed, phase)
+        later_copy, later_frame = departures[later]
+        offset = later_copy.sof_cycle - end
+        launch = tb.first_strobe(later_copy.sof_cycle + tb.L_LAUNCH[later_copy.ingress_speed],
+                                 later_copy.egress_speed, phase)
+        fast = later_frame.cycle == launch and later_frame.lane == 8
+        swept.setdefault(copy.egress_speed, {})[offset] = fast
+        if fast_expected(offset):
+            tally.check("edge", fast, f"frame {later} to port {copy.egress}: SOF {offset} "
+                        f"cycles after the /T/ of frame {previous}, /S/ taken at "
+                        f"{later_frame.cycle} lane {later_frame.lane}, launch cycle {launch}")
+    for speed, outcomes in sorted(swept.items()):
+        queued = sorted(offset for offset, fast in outcomes.items() if not fast)
+        print(f"{'25G' if speed == SPEED_25G else '10G'} SOF offsets from the previous /T/ "
+              f"that were queued: {queued}")
