@@ -5,7 +5,7 @@ import math
 from . import ethernet as eth
 from . import registers as reg
 from . import timebase as tb
-from .learning import Learning
+from .learning import EVENT_LEARNED, Event, Learning
 
 IDLE_MARGIN = 8
 NEAR_REQUEST = 5
@@ -406,8 +406,14 @@ class Switch:
         # Only a good frame of a VLAN member teaches, once it has ended
         learn = (settings.values[reg.PORT_CFG] >> 5) & 1
         if learn and error is None and not parsed.sa[0] & 1 and any(parsed.sa):
-            self.learning.learn((decision["vid"], parsed.sa), ingress, eof,
-                                record.get("learn_lossy", False))
+            if record.get("learn_race"):
+                # A CPU insert of the same entry meets this learn and either may go first,
+                # so the case judges the entry and only a learned event may be seen
+                self.events.append(Event(EVENT_LEARNED, decision["vid"], parsed.sa, ingress,
+                                         ingress, eof, must=False))
+            else:
+                self.learning.learn((decision["vid"], parsed.sa), ingress, eof,
+                                    record.get("learn_lossy", False))
 
         # Admission reserves an MTU-sized frame; while stored frames may still fill the
         # buffer, the model cannot tell whether this one is admitted
