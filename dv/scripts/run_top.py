@@ -33,6 +33,10 @@ CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
           "reset_queued_copies", "speed_cut_modes",
           "vlan_settings", "group_rewrite_collide")
 
+# Fast path at its edges, multicast across speeds, the learn rate and receive settings
+CASES += ("fastpath_streams_busy", "idle_egress_edge", "multicast_mixed_speed",
+          "learning_rate")
+
 
 def source_digest(root, file_list):
     """Digest of every testbench and RTL source, so a stale build is never reused."""
