@@ -14,6 +14,8 @@ RESET_SLACK = 400
 QUEUE_MARGIN = 2000
 # Cycles from a frame's SOF to its lookup, at most
 LOOKUP_LEAD = 40
+# First /S/ cycle that takes the receive settings of a COMMIT, from its write cycle
+RECEIVE_COMMIT = 3
 
 
 class Expected:
@@ -164,8 +166,13 @@ class Expected:
         events = []
         for start, release in log.resets[1:]:
             events.append((start, 0, "reset", None))
-        for _, done, address, data, _ in log.writes:
+        for index, (_, done, address, data, _) in enumerate(log.writes):
             events.append((done, 1, "write", (address, data)))
+            if address == reg.COMMIT and data & 1:
+                # A frame takes the receive set as it stood in the cycle before its /S/
+                taken = log.write_taken[index] if index < len(log.write_taken) else None
+                start = done + 1 if taken is None else max(taken + RECEIVE_COMMIT, done)
+                events.append((start, 1, "receive_commit", None))
         checked_reads = [command for command in scenario["commands"] if command[0] == "rd"]
         aborted = {address for _, address in log.aborts}
         position = 0
@@ -188,6 +195,8 @@ class Expected:
             self.switch.now = cycle
             if kind == "reset":
                 self.switch.reset()
+            elif kind == "receive_commit":
+                self.switch.commit_receive()
             elif kind == "write":
                 before = self.tables() if payload[0] == reg.TBL_CMD else None
                 try:

@@ -144,6 +144,10 @@ class Switch:
         self.staging = {address: 0 for address in reg.STAGING}
         self.shadow = {port: dict(reg.PORT_RESET) for port in ports}
         self.active = {port: PortSettings() for port in ports}
+        # Receive side of the committed set, which a COMMIT reaches one cycle after the
+        # transmit side
+        self.received = {port: PortSettings() for port in ports}
+        self.pending_receive = None
         self.learning = Learning(self.events)
         self.learning.set_period(self.globals[reg.AGING_PERIOD])
         self.now = 0
@@ -194,6 +198,7 @@ class Switch:
             for port, values in self.shadow.items():
                 self.active[port] = PortSettings(values)
                 self.tx_history[port].append((self.now, self.active[port]))
+            self.pending_receive = {port: dict(values) for port, values in self.shadow.items()}
         elif address == reg.TBL_CMD:
             self.table_command(data & 0xF, (data >> 4) & 3, (data >> 8) & 1)
         elif reg.PORT_BASE <= address < reg.PORT_BASE + (self.num_ports + 1) * reg.PORT_STRIDE:
@@ -205,6 +210,14 @@ class Switch:
                 self.shadow[port][offset] = value
                 if offset == reg.PORT_CTRL:
                     self.active[port].values[offset] = self.shadow[port][offset]
+
+    def commit_receive(self):
+        """The receive side takes the set of the last COMMIT."""
+        if self.pending_receive is None:
+            return
+        for port, values in self.pending_receive.items():
+            self.received[port] = PortSettings(values)
+        self.pending_receive = None
 
     def expected_read(self, address):
         """(value, mask of the bits the specification fixes, response)."""
@@ -275,7 +288,7 @@ class Switch:
     def forward(self, ingress, frame):
         """Port map, untag map, CPU reason, VID and class of a frame from an Ethernet port."""
         parsed = eth.Parsed(frame)
-        settings = self.active[ingress]
+        settings = self.received[ingress]
         vid = parsed.vid if parsed.tagged and parsed.vid else settings.vid
         members, untag = self.vlans.get(vid, (0, 0))
         cpu_bit = 1 << self.cpu
@@ -365,7 +378,7 @@ class Switch:
 
     def verdict(self, ingress, frame, code_error):
         """RX verdict and the bytes the egress sees before its own FCS."""
-        mtu = self.active[ingress].mtu
+        mtu = self.received[ingress].mtu
         oversize = len(frame) > mtu
         if oversize:
             body, orig_fcs = frame[:mtu - 4], frame[mtu - 4:mtu]
@@ -392,7 +405,7 @@ class Switch:
     def receive(self, record, sof, lane8, eof):
         ingress = record["port"]
         frame = bytes.fromhex(record["data"])
-        settings = self.active[ingress]
+        settings = self.received[ingress]
         self.now = sof
         decision = self.forward(ingress, frame)
         error, body, orig_fcs = self.verdict(ingress, frame, record["code_error"])
