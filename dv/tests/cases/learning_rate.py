@@ -1,20 +1,20 @@
-"""New source addresses at the guaranteed learn rate and above it, then a learn that meets a CPU
-insert of the same entry."""
+"""New source addresses below, at and above the guaranteed learn rate, then a learn that meets a
+CPU insert of the same entry."""
 
 from common import configure, frame_cycles, new_case
 from model import packets
 from model import registers as reg
 from model.learning import EVENT_LEARNED, decode_event
 
-LEARNERS = (0, 1, 2, 3)
+LEARNERS = tuple(range(8))
 VLAN_BASE = 300
-# One new address in every RATE_SPACING cycles over all learners, the rate that must be
-# learned whole
-RATE_SPACING = 10
-PER_LEARNER = 150
-# Above the rate the learners send back to back, so some requests may be lost and counted
-FAST_SPACING = 3
-FAST_PER_LEARNER = 120
+# Waves of (learners, cycles between new addresses over all of them, addresses per learner).
+# The engine must learn one new address every 2 cycles summed over all ports, so the first
+# two waves lose nothing. The last sends back to back on every port, so requests may be
+# lost there and must then be counted.
+BELOW = (4, 10, 150)
+AT_RATE = (5, 2, 120)
+ABOVE = (8, 1, 120)
 SIZE = 64
 RACE_OFFSETS = range(-12, 13, 3)
 RACE_PORT = 5
@@ -24,18 +24,20 @@ def address(phase, learner, index):
     return packets.mac(0x20_0000 + phase * 0x10_0000 + learner * 0x1_0000 + index)
 
 
-def send_wave(stimulus, rng, phase, spacing, count, tag, lossy):
-    """Frames from every learner in turn, each with a new source address."""
+def send_wave(stimulus, rng, phase, wave, tag, lossy):
+    """Frames from the wave's learners in turn, each with a new source address."""
+    learners, spacing, count = wave
     unknown = packets.mac(0x5_5556)
-    interval = spacing * len(LEARNERS)
+    interval = max(spacing * learners, frame_cycles(SIZE, 1))
     cycle = 100
     for index in range(count):
-        for position, learner in enumerate(LEARNERS):
+        for learner in range(learners):
             data = packets.test_frame(unknown, address(phase, learner, index), SIZE, tag)
-            stimulus.frame(learner, cycle + position * spacing, data, lane=rng.choice((0, 8)))
+            stimulus.frame(LEARNERS[learner], cycle + learner * spacing, data,
+                           lane=rng.choice((0, 8)))
             stimulus.frames[-1]["learn_lossy"] = lossy
             tag += 1
-        cycle += max(interval, frame_cycles(SIZE, 1) + 1)
+        cycle += interval
     return tag, cycle
 
 
@@ -61,13 +63,17 @@ def build(seed, ports=8):
         stimulus.vlan_write(VLAN_BASE + learner, 1 << learner, 0)
     stimulus.go()
 
-    # At the rate: every address learned, nothing dropped
-    tag, end = send_wave(stimulus, rng, 0, RATE_SPACING, PER_LEARNER, 0, lossy=False)
-    read_drops(stimulus, end + 2000)
-    stimulus.go()
+    # Below and at the rate every address is learned and nothing is dropped. The table is
+    # flushed between waves so that no learn needs a cuckoo walk, which may stall the engine.
+    tag = 0
+    for phase, wave in enumerate((BELOW, AT_RATE)):
+        tag, end = send_wave(stimulus, rng, phase, wave, tag, lossy=False)
+        read_drops(stimulus, end + 2000)
+        stimulus.table_command(reg.TBL_OP_FLUSH_DYNAMIC, reg.TBL_UC)
+        stimulus.go()
 
-    # Above the rate: every request learned or counted
-    tag, end = send_wave(stimulus, rng, 1, FAST_SPACING, FAST_PER_LEARNER, tag, lossy=True)
+    # Above the rate every request is learned or counted
+    tag, end = send_wave(stimulus, rng, 2, ABOVE, tag, lossy=True)
     read_drops(stimulus, end + 2000)
     stimulus.go()
 
@@ -77,7 +83,7 @@ def build(seed, ports=8):
     cycle = 200
     for offset in RACE_OFFSETS:
         learner = LEARNERS[len(races) % len(LEARNERS)]
-        sa = address(2, learner, len(races))
+        sa = address(3, learner, len(races))
         data = packets.test_frame(packets.mac(0x5_5557), sa, SIZE, tag)
         stimulus.frame(learner, cycle, data, lane=0)
         stimulus.frames[-1]["learn_race"] = True
@@ -111,19 +117,25 @@ def build(seed, ports=8):
 
 
 def check(tally, expected, log, matcher, scenario):
-    """Drop counters at and above the rate, and the status of each raced insert."""
-    drops = [(issue, address, data) for issue, _, address, data, _ in log.reads
+    """Drop counters of each wave, and the status of each raced insert."""
+    drops = [(address, data) for _, _, address, data, _ in log.reads
              if address in (reg.SA_DROPS, reg.LEARN_DROPS, reg.EVENT_DROPS)]
-    if len(drops) != 6:
-        tally.check("learn-rate", False, f"{len(drops)} drop counter reads, 6 expected")
+    if len(drops) != 9:
+        tally.check("learn-rate", False, f"{len(drops)} drop counter reads, 9 expected")
         return
-    first = {address: data for _, address, data in drops[:3]}
-    second = {address: data for _, address, data in drops[3:]}
-    tally.check("learn-rate", first[reg.LEARN_DROPS] == 0 and first[reg.SA_DROPS] == 0,
-                f"at one new address every {RATE_SPACING} cycles: SA_DROPS "
-                f"{first[reg.SA_DROPS]}, LEARN_DROPS {first[reg.LEARN_DROPS]}")
-    tally.check("learn-rate", second[reg.EVENT_DROPS] == 0, "events dropped, so the outcomes "
-                "above the rate cannot be counted")
+    waves = [dict(drops[index:index + 3]) for index in (0, 3, 6)]
+    previous = {reg.SA_DROPS: 0, reg.LEARN_DROPS: 0, reg.EVENT_DROPS: 0}
+    lost = []
+    for counters in waves:
+        lost.append({name: counters[name] - previous[name] for name in counters})
+        previous = counters
+    for name, wave, counted in (("below", BELOW, lost[0]), ("at", AT_RATE, lost[1])):
+        tally.check("learn-rate", not any(counted.values()),
+                    f"{name} the rate, {wave[0]} learners with one new address every {wave[1]} "
+                    f"cycles: SA_DROPS {counted[reg.SA_DROPS]}, LEARN_DROPS "
+                    f"{counted[reg.LEARN_DROPS]}, EVENT_DROPS {counted[reg.EVENT_DROPS]}")
+    tally.check("learn-rate", lost[2][reg.EVENT_DROPS] == 0, "events dropped above the rate, so "
+                "the outcomes cannot be counted")
 
     fast_macs = set()
     for frame in scenario["frames"]:
@@ -134,12 +146,11 @@ def check(tally, expected, log, matcher, scenario):
         if len(beats) == 1 and beats[0][1] >> 127:
             (kind, _, mac, _, _), _ = decode_event(beats[0][1])
             learned += kind == EVENT_LEARNED and mac in fast_macs
-    lost = (second[reg.SA_DROPS] - first[reg.SA_DROPS]) + \
-        (second[reg.LEARN_DROPS] - first[reg.LEARN_DROPS])
-    print(f"above the rate: {len(fast_macs)} requests, {learned} learned, {lost} dropped and "
+    dropped = lost[2][reg.SA_DROPS] + lost[2][reg.LEARN_DROPS]
+    print(f"above the rate: {len(fast_macs)} requests, {learned} learned, {dropped} dropped and "
           "counted")
-    tally.check("learn-rate", learned + lost == len(fast_macs), f"{learned} learned and {lost} "
-                f"counted as dropped for {len(fast_macs)} requests")
+    tally.check("learn-rate", learned + dropped == len(fast_macs), f"{learned} learned and "
+                f"{dropped} counted as dropped for {len(fast_macs)} requests")
 
     polls = [poll for poll in log.polls if poll[2] == reg.TBL_STATUS]
     for race in scenario["notes"]["races"]:
