@@ -101,7 +101,7 @@ def build(seed, ports=8):
         races.append({"mac": sa.replace(":", ""), "vid": VLAN_BASE + learner, "poll": polls})
         cycle += 1500
 
-    # Once settled, each raced entry is the static one on the CPU's port
+    # Once settled, each raced entry is the static one the CPU inserted
     stimulus.go()
     for race in races:
         value = int(race["mac"], 16)
