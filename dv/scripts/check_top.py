@@ -470,6 +470,10 @@ def check_counters(tally, expected, log, scenario):
                         f"drop_cpu_limit reads {value}, {lost} CPU copies lost and "
                         f"{admissions[port]} frames failed admission")
             continue
+        elif name in ("tx_frames", "tx_stomped") and port == expected.num_ports:
+            # The CPU port counts the frames delivered on m_axis, none of them stomped
+            wanted = 0 if name == "tx_stomped" else sum(
+                1 for beats in log.cpu_frames() if len(beats) > 1 and beats[-1][0] < issue)
         elif name in ("tx_frames", "tx_stomped"):
             wanted = sum(1 for frame in log.tx if frame.port == port and frame.cycle < issue
                          and (name == "tx_frames" or frame.error))
