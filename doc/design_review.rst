@@ -243,7 +243,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - None yet. Keeping a stream for the bypass units, or a wider stream
        number, would fix it. The exception is not yet stated in the interface
        specification.
-     - not covered yet
+     - top-level case ``fastpath_streams_busy`` (fails, known issue)
    * - 25
      - The interface calls an egress idle when nothing is queued, connected or
        in its FIFO when the decision appears, while the design also needs its
@@ -254,7 +254,9 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - high
      - None yet. The rule must be restated at the pins, from the previous
        /T/ and the decision cycle of each speed.
-     - not covered yet
+     - top-level case ``idle_egress_edge`` (the new SOF from 24 cycles before
+       to 24 after the previous /T/ at both speeds, with the fast path
+       required once that /T/ has left)
    * - 26
      - At 10G with a deficit of 7, a frame whose /T/ is in lanes 13 to 15 of
        the word taken at the strobe before the launch strobe leaves a gap
@@ -298,7 +300,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        stored first and the strobe patterns have free phase. The reason and
        the exceptions must be written once.
      - top-level cases ``multicast_split`` and ``multicast_idle_busy`` (one
-       speed only)
+       speed), and ``multicast_mixed_speed`` (groups over both speeds with
+       the ingress and a busy egress in them)
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
