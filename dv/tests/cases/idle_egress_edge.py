@@ -12,6 +12,8 @@ OFFSETS = range(-24, 25)
 # Long enough that the new SOF always follows the previous one by more than five cycles
 PREVIOUS_SIZES = (128, 129, 200, 300)
 PAIR_CYCLES = 700
+TAIL_LANE = 13
+IDLE_AFTER = 2
 
 
 def strobe_count(cycle, count, speed, phase):
@@ -27,13 +29,18 @@ def terminate_cycle(start, lane, length, speed, phase):
     return strobe_count(start, (lane + 8 + length) // 16, speed, phase)
 
 
-def fast_expected(offset):
-    """Fast path is owed once the previous /T/ has been taken before the new SOF.
+def decision_cycle(sof, speed, phase):
+    """Cycle in which a frame's fast-path request meets the arbiter: three cycles after the
+    first receive valid after /S/ at 10G, after the third at 25G."""
+    return strobe_count(sof, 1 if speed == SPEED_10G else 3, speed, phase) + 3
 
-    An egress with nothing queued, connected or in its FIFO is idle, and by the new frame's
-    decision every word of the previous frame has left the pins.
-    """
-    return offset >= 1
+
+def idle_from(end, lane, speed, phase):
+    """First decision cycle that finds the egress idle behind a /T/ taken at end. A /T/ in
+    lanes 13 to 15 counts from the next strobe."""
+    if lane >= TAIL_LANE:
+        end = strobe_count(end, 1, speed, phase)
+    return end + IDLE_AFTER
 
 
 def build(seed, ports=8):
@@ -69,28 +76,34 @@ def build(seed, ports=8):
 
 
 def check(tally, expected, log, matcher, scenario):
-    """The new frame must take the fast path, on the launch cycle, wherever the rule owes it."""
+    """Fast path exactly when the decision comes two cycles or more after the previous /T/."""
     departures = {copy.frame_id: (copy, frame) for copy, frame in matcher.matched}
-    tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
+    pcs = {int(port): values for port, values in scenario["pcs"].items()}
     swept = {}
     for previous, later in scenario["notes"]["pairs"]:
         if previous not in departures or later not in departures:
             tally.check("edge", False, f"pair {previous}, {later} not both delivered")
             continue
         copy, frame = departures[previous]
-        phase = tx_phase[copy.egress]
-        end = terminate_cycle(frame.cycle, frame.lane, len(frame.data), copy.egress_speed, phase)
+        speed = copy.egress_speed
+        phase = pcs[copy.egress]["tx_phase"]
+        end = terminate_cycle(frame.cycle, frame.lane, len(frame.data), speed, phase)
+        lane = (frame.lane + 8 + len(frame.data)) % 16
         later_copy, later_frame = departures[later]
-        offset = later_copy.sof_cycle - end
+        decided = decision_cycle(later_copy.sof_cycle, later_copy.ingress_speed,
+                                 pcs[later_copy.ingress]["rx_phase"])
+        margin = decided - idle_from(end, lane, speed, phase)
         launch = tb.first_strobe(later_copy.sof_cycle + tb.L_LAUNCH[later_copy.ingress_speed],
-                                 later_copy.egress_speed, phase)
+                                 speed, phase)
         fast = later_frame.cycle == launch and later_frame.lane == 8
-        swept.setdefault(copy.egress_speed, {})[offset] = fast
-        if fast_expected(offset):
-            tally.check("edge", fast, f"frame {later} to port {copy.egress}: SOF {offset} "
-                        f"cycles after the /T/ of frame {previous}, /S/ taken at "
-                        f"{later_frame.cycle} lane {later_frame.lane}, launch cycle {launch}")
+        swept.setdefault(speed, {})[margin] = fast
+        tally.check("edge", fast == (margin >= 0), f"frame {later} to port {copy.egress}: "
+                    f"decided at {decided}, {margin + IDLE_AFTER} cycles after the /T/ of frame "
+                    f"{previous} (lane {lane}), /S/ taken at {later_frame.cycle} lane "
+                    f"{later_frame.lane}, launch cycle {launch}, fast path owed "
+                    f"{margin >= 0}")
     for speed, outcomes in sorted(swept.items()):
-        queued = sorted(offset for offset, fast in outcomes.items() if not fast)
-        print(f"{'25G' if speed == SPEED_25G else '10G'} SOF offsets from the previous /T/ "
-              f"that were queued: {queued}")
+        fast = sorted(margin + IDLE_AFTER for margin, went in outcomes.items() if went)
+        queued = sorted(margin + IDLE_AFTER for margin, went in outcomes.items() if not went)
+        print(f"{'25G' if speed == SPEED_25G else '10G'} decision minus previous /T/: fast at "
+              f"{fast}, queued at {queued}")
