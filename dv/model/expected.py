@@ -25,6 +25,7 @@ class Expected:
         self.injects = {inject["id"]: inject for inject in scenario["injects"]}
         tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
         self.switch = Switch(self.num_ports, tx_phase)
+        self.switch.defer_receive_commit = True
         self.copies = []
         self.cpu_copies = []
         self.read_checks = []

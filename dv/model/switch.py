@@ -133,6 +133,9 @@ class Switch:
         self.num_ports = num_ports
         self.cpu = num_ports
         self.tx_phase = tx_phase or {port: 0 for port in range(num_ports)}
+        # A replay that knows each write's cycle applies the receive half of a COMMIT itself,
+        # a cycle after the transmit half
+        self.defer_receive_commit = False
         # Event messages to the CPU, kept across block resets
         self.events = []
         self.reset()
@@ -199,6 +202,8 @@ class Switch:
                 self.active[port] = PortSettings(values)
                 self.tx_history[port].append((self.now, self.active[port]))
             self.pending_receive = {port: dict(values) for port, values in self.shadow.items()}
+            if not self.defer_receive_commit:
+                self.commit_receive()
         elif address == reg.TBL_CMD:
             self.table_command(data & 0xF, (data >> 4) & 3, (data >> 8) & 1)
         elif reg.PORT_BASE <= address < reg.PORT_BASE + (self.num_ports + 1) * reg.PORT_STRIDE:
