@@ -24,7 +24,8 @@ class Expected:
         self.frames = {frame["id"]: frame for frame in scenario["frames"]}
         self.injects = {inject["id"]: inject for inject in scenario["injects"]}
         tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
-        self.switch = Switch(self.num_ports, tx_phase)
+        rx_phase = {int(port): pcs["rx_phase"] for port, pcs in scenario["pcs"].items()}
+        self.switch = Switch(self.num_ports, tx_phase, rx_phase)
         self.switch.defer_receive_commit = True
         self.copies = []
         self.cpu_copies = []

@@ -8,6 +8,10 @@ from . import timebase as tb
 from .learning import EVENT_LEARNED, Event, Learning
 
 IDLE_MARGIN = 8
+# A fast-path copy's egress is idle from this many cycles after the strobe that took its /T/,
+# counted from the next strobe when /T/ is in TAIL_LANE or above
+IDLE_AFTER_TAIL = 2
+TAIL_LANE = 13
 NEAR_REQUEST = 5
 PAGES = 64
 PAGE_BYTES = 256
@@ -129,10 +133,11 @@ class CpuCopy:
 
 
 class Switch:
-    def __init__(self, num_ports, tx_phase=None):
+    def __init__(self, num_ports, tx_phase=None, rx_phase=None):
         self.num_ports = num_ports
         self.cpu = num_ports
         self.tx_phase = tx_phase or {port: 0 for port in range(num_ports)}
+        self.rx_phase = rx_phase or {port: 0 for port in range(num_ports)}
         # A replay that knows each write's cycle applies the receive half of a COMMIT itself,
         # a cycle after the transmit half
         self.defer_receive_commit = False
@@ -159,6 +164,9 @@ class Switch:
         self.vlans = {1: (everyone, (1 << self.num_ports) - 1)}
         self.egress_free = {port: -10**9 for port in ports}
         self.egress_last_request = {port: -10**9 for port in ports}
+        # First decision cycle that finds the egress idle when its last copy took the fast
+        # path and so left on a known cycle, None otherwise
+        self.egress_idle_from = {port: None for port in ports}
         self.queued_until = {}
         self.held = {port: [] for port in ports}
         self.multicast_head = {port: -10**9 for port in ports}
@@ -445,6 +453,8 @@ class Switch:
         if in_speed == tb.SPEED_10G:
             early_map = self.early_map(ingress, frame, decision)
         ptp_ok = eth.ptp_correctable(frame)
+        decided = tb.strobe_after(sof, tb.DECISION_VALID[in_speed], in_speed,
+                                  self.rx_phase.get(ingress, 0)) + tb.DECISION_DELAY
 
         for egress in range(self.num_ports):
             in_final = (final_map >> egress) & 1
@@ -461,7 +471,11 @@ class Switch:
                         must=record.get("must", True), ptp_ok=ptp_ok, ingress_mtu=settings.mtu,
                         untagged=len(edited) < len(body), tx_history=self.tx_history[egress])
             queue_key = (ingress, egress, decision["mc_class"])
-            idle = (self.egress_free[egress] + IDLE_MARGIN <= sof
+            if self.egress_idle_from[egress] is not None:
+                tail_gone = decided >= self.egress_idle_from[egress]
+            else:
+                tail_gone = self.egress_free[egress] + IDLE_MARGIN <= sof
+            idle = (tail_gone
                     and self.egress_last_request[egress] + NEAR_REQUEST <= sof
                     and self.queued_until.get(queue_key, -10**9) + IDLE_MARGIN <= sof)
             fast = settings.cut and out.speed == in_speed and idle and in_early
@@ -488,6 +502,7 @@ class Switch:
                 if copy.store_after is not None:
                     # A stored copy of a bad frame is dropped, never sent
                     self.egress_free[egress] = max(self.egress_free[egress], sof)
+                    self.egress_idle_from[egress] = None
                     continue
                 if not fast:
                     copy.must = False
@@ -502,6 +517,10 @@ class Switch:
             wire = 8 + sent + 4 + 12 + (16 if out.trailer else 0)
             duration = math.ceil(wire / tb.bytes_per_cycle(out.speed))
             self.egress_free[egress] = start + duration + (0 if fast else 16)
+            self.egress_idle_from[egress] = None
+            if fast:
+                self.egress_idle_from[egress] = self.idle_after(egress, copy.fixed_cycle, edited,
+                                                                copy.untagged, out)
             copy.model_end = start + duration
             last_departure = max(last_departure, start + duration)
             self.egress_last_request[egress] = sof
@@ -517,6 +536,20 @@ class Switch:
                                     mc_class=decision["mc_class"],
                                     must=record.get("cpu_must", True))
         return result
+
+    def idle_after(self, egress, start, edited, untagged, out):
+        """First decision cycle after a fast-path copy whose /S/ leaves in lane 8 at start."""
+        extra = {1: 16, 2: 12}.get(out.trailer, 0)
+        body = len(edited)
+        if untagged:
+            body = max(body, eth.MIN_BODY - extra)
+        length = body + extra + 4
+        phase = self.tx_phase.get(egress, 0)
+        # /S/ and the preamble fill lanes 8 to 15, so /T/ follows 16 + length lanes on
+        tail = tb.strobe_after(start, (16 + length) // 16, out.speed, phase)
+        if (16 + length) % 16 >= TAIL_LANE:
+            tail = tb.strobe_after(tail, 1, out.speed, phase)
+        return tail + IDLE_AFTER_TAIL
 
     # Frames from the CPU
     def inject(self, record, accept):
@@ -536,6 +569,7 @@ class Switch:
                         must=record.get("must", True), ptp_ok=eth.ptp_correctable(body))
             copy.store_after = accept
             self.egress_free[egress] = max(self.egress_free[egress], accept) + 400
+            self.egress_idle_from[egress] = None
             self.egress_last_request[egress] = accept
             result["copies"].append(copy)
         return result

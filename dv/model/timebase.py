@@ -11,6 +11,10 @@ PATTERN_VALID = {0: 8, 1: 20}
 SPEED_10G = 0
 SPEED_25G = 1
 L_LAUNCH = {SPEED_10G: 12, SPEED_25G: 15}
+# The fast-path decision comes this many cycles after the receive valid that completes the
+# lookup's words: the first valid after /S/ at 10G, the third at 25G
+DECISION_VALID = {SPEED_10G: 1, SPEED_25G: 3}
+DECISION_DELAY = 3
 
 # Eight byte times in 2^-16 ns, truncated: 6.4 ns at 10G, 2.56 ns at 25G
 LANE8_OFFSET = {SPEED_10G: 419430, SPEED_25G: 167772}
@@ -24,6 +28,14 @@ def pattern_valid(cycle, speed, phase=0):
 def first_strobe(cycle, speed, phase=0):
     while not pattern_valid(cycle, speed, phase):
         cycle += 1
+    return cycle
+
+
+def strobe_after(cycle, count, speed, phase=0):
+    """Cycle of the count-th strobe after the given cycle."""
+    while count:
+        cycle += 1
+        count -= pattern_valid(cycle, speed, phase)
     return cycle
 
 
