@@ -18,6 +18,10 @@ ABOVE = (8, 1, 120)
 SIZE = 64
 RACE_OFFSETS = range(-12, 13, 3)
 RACE_PORT = 5
+# A station that moves between two ports of a shared VLAN soon after its first frame
+MOVE_VLAN = 399
+MOVE_PORTS = (6, 7)
+MOVE_GAPS = (12, 16, 20, 30, 60)
 
 
 def address(phase, learner, index):
@@ -61,6 +65,8 @@ def build(seed, ports=8):
     # Alone in its VLAN, a learner's frames go nowhere but still teach
     for learner in LEARNERS:
         stimulus.vlan_write(VLAN_BASE + learner, 1 << learner, 0)
+    members = sum(1 << port for port in MOVE_PORTS)
+    stimulus.vlan_write(MOVE_VLAN, members, 0)
     stimulus.go()
 
     # Below and at the rate every address is learned and nothing is dropped. The table is
@@ -101,8 +107,30 @@ def build(seed, ports=8):
         races.append({"mac": sa.replace(":", ""), "vid": VLAN_BASE + learner, "poll": polls})
         cycle += 1500
 
-    # Once settled, each raced entry is the static one the CPU inserted
+    # Learns of one address are applied in the order they were asked for, so a station seen on
+    # one port and then the other ends on the second with a learned and a moved event
+    stations = []
+    first, second = MOVE_PORTS
+    for gap in MOVE_GAPS:
+        sa = address(4, 0, len(stations))
+        for port, at in ((first, cycle), (second, cycle + gap)):
+            data = packets.test_frame(packets.mac(0x5_5558), sa, SIZE, tag, vid=MOVE_VLAN)
+            stimulus.frame(port, at, data, lane=0)
+            tag += 1
+        stations.append(sa)
+        cycle += 1500
+
+    # Once settled, each raced entry is the static one the CPU inserted, and each moved
+    # station is on the second port
     stimulus.go()
+    for sa in stations:
+        value = int.from_bytes(packets.mac_bytes(sa), "big")
+        stimulus.write(reg.TBL_VID, MOVE_VLAN)
+        stimulus.write(reg.TBL_KEY_LO, value & 0xFFFFFFFF)
+        stimulus.write(reg.TBL_KEY_HI, value >> 32)
+        stimulus.table_command(reg.TBL_OP_LOOKUP, reg.TBL_UC)
+        stimulus.read(reg.TBL_STATUS)
+        stimulus.read(reg.TBL_PORT)
     for race in races:
         value = int(race["mac"], 16)
         stimulus.write(reg.TBL_VID, race["vid"])
