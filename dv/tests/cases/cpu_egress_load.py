@@ -1,4 +1,4 @@
-"""Copies to a slow CPU from every ingress beside permutation traffic, with a pause in its reading."""
+"""Copies to a slow CPU from every ingress beside permutation traffic, and a pause of the CPU."""
 
 from common import COUNTERS, configure, frame_cycles, new_case, source, station
 from common import unicast_entries

@@ -1,6 +1,6 @@
 """A frame to an egress whose previous frame is still leaving, its SOF swept across that /T/."""
 
-from common import COUNTERS, SPEED_10G, SPEED_25G, configure, frame_cycles, new_case, source
+from common import COUNTERS, SPEED_10G, SPEED_25G, configure, new_case, source
 from common import station, unicast_entries
 from model import packets
 from model import timebase as tb

@@ -1,6 +1,6 @@
 """A COMMIT of the receive settings swept across a frame's /S/ and first data word."""
 
-from common import SPEED_10G, configure, frame_cycles, new_case, station
+from common import SPEED_10G, configure, new_case, station
 from model import packets
 from model import registers as reg
 
