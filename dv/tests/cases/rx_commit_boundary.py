@@ -4,6 +4,9 @@ from common import SPEED_10G, configure, new_case, station
 from model import packets
 from model import registers as reg
 
+# Speed is not swept. Its PCS pattern changes at a frame gap, and a frame whose speed setting
+# and pattern disagree has no outcome that the interface gives.
+
 # Per ingress: the VLAN of each set, and the egresses that the flood of each VLAN reaches
 INGRESSES = {
     0: ((40, (2, 3)), (41, (4, 5))),
