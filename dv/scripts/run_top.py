@@ -35,7 +35,8 @@ CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
 
 # Fast path at its edges, multicast across speeds, the learn rate and receive settings
 CASES += ("fastpath_streams_busy", "idle_egress_edge", "multicast_mixed_speed",
-          "learning_rate", "rx_commit_boundary", "cpu_egress_load", "reserved_head_busy")
+          "learning_rate", "rx_commit_boundary", "cpu_egress_load", "reserved_head_busy",
+          "fastpath_collide")
 
 
 def source_digest(root, file_list):
