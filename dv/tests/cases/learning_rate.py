@@ -1,5 +1,5 @@
-"""New source addresses below, at and above the guaranteed learn rate, then a learn that meets a
-CPU insert of the same entry."""
+"""New source addresses below, at and above the guaranteed learn rate, then learns that meet a
+CPU insert of their entry or follow a station to another port."""
 
 from common import configure, frame_cycles, new_case
 from model import packets
