@@ -180,6 +180,24 @@ def check(tally, expected, log, matcher, scenario):
     tally.check("learn-rate", learned + dropped == len(fast_macs), f"{learned} learned and "
                 f"{dropped} counted as dropped for {len(fast_macs)} requests")
 
+    # Each port's requests pass one slot and the learn queue in order, so its learned events
+    # follow the order of its frames
+    position = {}
+    for frame in scenario["frames"]:
+        position[bytes.fromhex(frame["data"])[6:12]] = (frame["port"], frame["id"])
+    last = {}
+    out_of_order = 0
+    for beats in log.cpu_frames():
+        if len(beats) == 1 and beats[0][1] >> 127:
+            (kind, _, mac, port, _), _ = decode_event(beats[0][1])
+            if kind != EVENT_LEARNED or position.get(mac, (None,))[0] != port:
+                continue
+            ident = position[mac][1]
+            out_of_order += ident < last.get(port, -1)
+            last[port] = max(ident, last.get(port, -1))
+    tally.check("learn-order", out_of_order == 0, f"{out_of_order} learned events came before "
+                "an event of an earlier frame of the same port")
+
     polls = [poll for poll in log.polls if poll[2] == reg.TBL_STATUS]
     for race in scenario["notes"]["races"]:
         if race["poll"] >= len(polls):
