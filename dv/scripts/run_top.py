@@ -36,7 +36,7 @@ CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
 # Fast path at its edges, multicast across speeds, the learn rate and receive settings
 CASES += ("fastpath_streams_busy", "idle_egress_edge", "multicast_mixed_speed",
           "learning_rate", "rx_commit_boundary", "cpu_egress_load", "reserved_head_busy",
-          "fastpath_collide")
+          "fastpath_collide", "fastpath_meets_queued")
 
 
 def source_digest(root, file_list):
