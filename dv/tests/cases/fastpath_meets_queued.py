@@ -5,10 +5,10 @@ from common import unicast_entries
 from model import packets
 from model import timebase as tb
 
-# The stored copy comes from a store-and-forward ingress, so it may only be granted once whole
-STORED_INGRESS = 1
-FAST_INGRESS = 2
-EGRESS = 3
+# Per speed: the store-and-forward ingress, whose copy may only be granted once whole, the
+# cut-through ingress and the egress
+GROUPS = {tb.SPEED_25G: (1, 2, 3), tb.SPEED_10G: (4, 6, 5)}
+PORTS_10G = (4, 5, 6)
 STORED_SIZE = 1518
 OFFSETS = range(-64, 65, 4)
 # The stored copy's grant stands from the fourth cycle after it became eligible, which comes a
@@ -18,35 +18,38 @@ FREE_WINDOW = 24
 SLOT_CYCLES = 900
 
 
-def decision_cycle(sof, phase):
-    """Three cycles after the third receive valid after /S/, at 25G."""
+def decision_cycle(sof, speed, phase):
+    """Three cycles after the first receive valid after /S/ at 10G, after the third at 25G."""
     cycle = sof
-    count = 3
+    count = 1 if speed == tb.SPEED_10G else 3
     while count:
         cycle += 1
-        count -= tb.pattern_valid(cycle, tb.SPEED_25G, phase)
+        count -= tb.pattern_valid(cycle, speed, phase)
     return cycle + 3
 
 
 def build(seed, ports=8):
-    stimulus, rng = new_case("fastpath_meets_queued", ports, seed)
-    configure(stimulus, per_port={STORED_INGRESS: {"cut": 0}})
-    unicast_entries(stimulus, (EGRESS,))
+    speeds = {port: tb.SPEED_10G for port in PORTS_10G}
+    stimulus, rng = new_case("fastpath_meets_queued", ports, seed, speeds)
+    configure(stimulus, per_port={stored: {"cut": 0} for stored, _, _ in GROUPS.values()})
+    unicast_entries(stimulus, [egress for _, _, egress in GROUPS.values()])
     stimulus.go()
 
     tag = 0
     cycle = 40
     pairs = []
-    for offset in OFFSETS:
-        data = packets.test_frame(station(EGRESS), source(STORED_INGRESS), STORED_SIZE, tag)
-        stored = stimulus.frame(STORED_INGRESS, cycle, data, lane=rng.choice((0, 8)))
-        tag += 1
-        end = cycle + frame_cycles(STORED_SIZE, tb.SPEED_25G)
-        data = packets.test_frame(station(EGRESS), source(FAST_INGRESS), 64, tag)
-        fast = stimulus.frame(FAST_INGRESS, end + offset - 8, data, lane=rng.choice((0, 8)))
-        tag += 1
-        pairs.append((stored, fast))
-        cycle += SLOT_CYCLES + rng.randrange(tb.PATTERN_PERIOD)
+    for speed, (stored_ingress, fast_ingress, egress) in GROUPS.items():
+        for offset in OFFSETS:
+            data = packets.test_frame(station(egress), source(stored_ingress), STORED_SIZE, tag)
+            stored = stimulus.frame(stored_ingress, cycle, data, lane=rng.choice((0, 8)))
+            tag += 1
+            end = cycle + frame_cycles(STORED_SIZE, speed)
+            data = packets.test_frame(station(egress), source(fast_ingress), 64, tag)
+            fast = stimulus.frame(fast_ingress, end + offset - 8, data, lane=rng.choice((0, 8)))
+            tag += 1
+            pairs.append((stored, fast))
+            cycle += SLOT_CYCLES + frame_cycles(STORED_SIZE, speed) \
+                + rng.randrange(tb.PATTERN_PERIOD)
     stimulus.notes["pairs"] = pairs
     stimulus.read_counters(range(stimulus.num_ports), COUNTERS, cycle=cycle + 2000)
     return stimulus
@@ -62,13 +65,14 @@ def check(tally, expected, log, matcher, scenario):
             tally.check("meets-queued", False, f"frames {stored} and {fast} not both delivered")
             continue
         copy, frame = departures[fast]
-        decided = decision_cycle(copy.sof_cycle, pcs[FAST_INGRESS]["rx_phase"])
-        launch = tb.first_strobe(copy.sof_cycle + tb.L_LAUNCH[tb.SPEED_25G], tb.SPEED_25G,
-                                 pcs[EGRESS]["tx_phase"])
+        speed = copy.ingress_speed
+        decided = decision_cycle(copy.sof_cycle, speed, pcs[copy.ingress]["rx_phase"])
+        launch = tb.first_strobe(copy.sof_cycle + tb.L_LAUNCH[speed], speed,
+                                 pcs[copy.egress]["tx_phase"])
         went_fast = frame.cycle == launch and frame.lane == 8
         stored_first = departures[stored][1].cycle < frame.cycle
         distance = decided - log.rx_end[stored]
-        seen[distance] = (went_fast, stored_first)
+        seen.setdefault(speed, {})[distance] = went_fast
         if abs(distance) <= FREE_WINDOW:
             continue
         owed = distance < 0
@@ -76,6 +80,8 @@ def check(tally, expected, log, matcher, scenario):
                     f"frame {fast} decided {distance:+d} cycles from the end of stored frame "
                     f"{stored}: fast path {went_fast}, stored copy first {stored_first}, fast "
                     f"path owed {owed}")
-    fast_at = sorted(distance for distance, (went, _) in seen.items() if went)
-    queued_at = sorted(distance for distance, (went, _) in seen.items() if not went)
-    print(f"decision minus the stored frame's end: fast at {fast_at}, queued at {queued_at}")
+    for speed, outcomes in sorted(seen.items()):
+        fast_at = sorted(distance for distance, went in outcomes.items() if went)
+        queued_at = sorted(distance for distance, went in outcomes.items() if not went)
+        print(f"{'25G' if speed == tb.SPEED_25G else '10G'} decision minus the stored frame's "
+              f"end: fast at {fast_at}, queued at {queued_at}")
