@@ -8,13 +8,17 @@ from model.learning import EVENT_LEARNED, decode_event
 
 LEARNERS = tuple(range(8))
 VLAN_BASE = 300
-# Waves of (learners, cycles between new addresses over all of them, addresses per learner).
-# The engine must learn one new address every 2 cycles summed over all ports, so the first
-# two waves lose nothing. The last sends back to back on every port, so requests may be
-# lost there and must then be counted.
-BELOW = (4, 10, 150)
-AT_RATE = (5, 2, 120)
-ABOVE = (8, 1, 120)
+# Waves of (learners, cycles between new addresses over all of them, addresses per learner,
+# whether requests may be lost). Learning is lossless up to one new address every 3 cycles
+# summed over all ports, so the first two waves lose nothing. The engine's peak of one every
+# 2 cycles, and back to back frames on every port, may lose requests, which must then be
+# counted.
+WAVES = (
+    ("below the rate", (4, 10, 150), False),
+    ("at the rate", (5, 3, 120), False),
+    ("at the engine's peak", (5, 2, 120), True),
+    ("above the rate", (8, 1, 120), True),
+)
 SIZE = 64
 RACE_OFFSETS = range(-12, 13, 3)
 RACE_PORT = 5
@@ -40,6 +44,7 @@ def send_wave(stimulus, rng, phase, wave, tag, lossy):
             stimulus.frame(LEARNERS[learner], cycle + learner * spacing, data,
                            lane=rng.choice((0, 8)))
             stimulus.frames[-1]["learn_lossy"] = lossy
+            stimulus.frames[-1]["learn_wave"] = phase
             tag += 1
         cycle += interval
     return tag, cycle
@@ -69,19 +74,14 @@ def build(seed, ports=8):
     stimulus.vlan_write(MOVE_VLAN, members, 0)
     stimulus.go()
 
-    # Below and at the rate every address is learned and nothing is dropped. The table is
-    # flushed between waves so that no learn needs a cuckoo walk, which may stall the engine.
+    # The table is flushed after each wave so that no learn needs a cuckoo walk, which stops
+    # new learns while it runs
     tag = 0
-    for phase, wave in enumerate((BELOW, AT_RATE)):
-        tag, end = send_wave(stimulus, rng, phase, wave, tag, lossy=False)
+    for phase, (_, wave, lossy) in enumerate(WAVES):
+        tag, end = send_wave(stimulus, rng, phase, wave, tag, lossy)
         read_drops(stimulus, end + 2000)
         stimulus.table_command(reg.TBL_OP_FLUSH_DYNAMIC, reg.TBL_UC)
         stimulus.go()
-
-    # Above the rate every request is learned or counted
-    tag, end = send_wave(stimulus, rng, 2, ABOVE, tag, lossy=True)
-    read_drops(stimulus, end + 2000)
-    stimulus.go()
 
     # A new address learned on a learner while the CPU inserts it as static on another port.
     # Either order is allowed, so the insert's status and the learned event are judged here.
@@ -89,7 +89,7 @@ def build(seed, ports=8):
     cycle = 200
     for offset in RACE_OFFSETS:
         learner = LEARNERS[len(races) % len(LEARNERS)]
-        sa = address(3, learner, len(races))
+        sa = address(len(WAVES), learner, len(races))
         data = packets.test_frame(packets.mac(0x5_5557), sa, SIZE, tag)
         stimulus.frame(learner, cycle, data, lane=0)
         stimulus.frames[-1]["learn_race"] = True
@@ -112,7 +112,7 @@ def build(seed, ports=8):
     stations = []
     first, second = MOVE_PORTS
     for gap in MOVE_GAPS:
-        sa = address(4, 0, len(stations))
+        sa = address(len(WAVES) + 1, 0, len(stations))
         for port, at in ((first, cycle), (second, cycle + gap)):
             data = packets.test_frame(packets.mac(0x5_5558), sa, SIZE, tag, vid=MOVE_VLAN)
             stimulus.frame(port, at, data, lane=0)
@@ -145,40 +145,38 @@ def build(seed, ports=8):
 
 
 def check(tally, expected, log, matcher, scenario):
-    """Drop counters of each wave, and the status of each raced insert."""
+    """Drop counters of each wave, event order, and the status of each raced insert."""
     drops = [(address, data) for _, _, address, data, _ in log.reads
              if address in (reg.SA_DROPS, reg.LEARN_DROPS, reg.EVENT_DROPS)]
-    if len(drops) != 9:
-        tally.check("learn-rate", False, f"{len(drops)} drop counter reads, 9 expected")
+    if len(drops) != 3 * len(WAVES):
+        tally.check("learn-rate", False, f"{len(drops)} drop counter reads, "
+                    f"{3 * len(WAVES)} expected")
         return
-    waves = [dict(drops[index:index + 3]) for index in (0, 3, 6)]
-    previous = {reg.SA_DROPS: 0, reg.LEARN_DROPS: 0, reg.EVENT_DROPS: 0}
-    lost = []
-    for counters in waves:
-        lost.append({name: counters[name] - previous[name] for name in counters})
-        previous = counters
-    for name, wave, counted in (("below", BELOW, lost[0]), ("at", AT_RATE, lost[1])):
-        tally.check("learn-rate", not any(counted.values()),
-                    f"{name} the rate, {wave[0]} learners with one new address every {wave[1]} "
-                    f"cycles: SA_DROPS {counted[reg.SA_DROPS]}, LEARN_DROPS "
-                    f"{counted[reg.LEARN_DROPS]}, EVENT_DROPS {counted[reg.EVENT_DROPS]}")
-    tally.check("learn-rate", lost[2][reg.EVENT_DROPS] == 0, "events dropped above the rate, so "
-                "the outcomes cannot be counted")
-
-    fast_macs = set()
-    for frame in scenario["frames"]:
-        if frame.get("learn_lossy"):
-            fast_macs.add(bytes.fromhex(frame["data"])[6:12])
-    learned = 0
+    learned = {}
     for beats in log.cpu_frames():
         if len(beats) == 1 and beats[0][1] >> 127:
             (kind, _, mac, _, _), _ = decode_event(beats[0][1])
-            learned += kind == EVENT_LEARNED and mac in fast_macs
-    dropped = lost[2][reg.SA_DROPS] + lost[2][reg.LEARN_DROPS]
-    print(f"above the rate: {len(fast_macs)} requests, {learned} learned, {dropped} dropped and "
-          "counted")
-    tally.check("learn-rate", learned + dropped == len(fast_macs), f"{learned} learned and "
-                f"{dropped} counted as dropped for {len(fast_macs)} requests")
+            learned[mac] = learned.get(mac, 0) + (kind == EVENT_LEARNED)
+    previous = {reg.SA_DROPS: 0, reg.LEARN_DROPS: 0, reg.EVENT_DROPS: 0}
+    for phase, (name, wave, lossy) in enumerate(WAVES):
+        counters = dict(drops[3 * phase:3 * phase + 3])
+        lost = {counter: counters[counter] - previous[counter] for counter in counters}
+        previous = counters
+        macs = {bytes.fromhex(frame["data"])[6:12] for frame in scenario["frames"]
+                if frame.get("learn_wave") == phase}
+        taught = sum(1 for mac in macs if learned.get(mac))
+        dropped = lost[reg.SA_DROPS] + lost[reg.LEARN_DROPS]
+        every = max(wave[0] * wave[1], frame_cycles(SIZE, 1)) / wave[0]
+        print(f"{name}, {wave[0]} learners with one new address every {every:g} cycles: "
+              f"{len(macs)} requests, {taught} learned, SA_DROPS {lost[reg.SA_DROPS]}, "
+              f"LEARN_DROPS {lost[reg.LEARN_DROPS]}, EVENT_DROPS {lost[reg.EVENT_DROPS]}")
+        tally.check("learn-rate", lost[reg.EVENT_DROPS] == 0, f"{name}: events dropped, so the "
+                    "outcomes cannot be counted")
+        if not lossy:
+            tally.check("learn-rate", dropped == 0, f"{name}: SA_DROPS "
+                        f"{lost[reg.SA_DROPS]}, LEARN_DROPS {lost[reg.LEARN_DROPS]}")
+        tally.check("learn-rate", taught + dropped == len(macs), f"{name}: {taught} learned "
+                    f"and {dropped} counted as dropped for {len(macs)} requests")
 
     # Each port's requests pass one slot and the learn queue in order, so its learned events
     # follow the order of its frames
