@@ -38,6 +38,10 @@ CASES += ("bad_fcs_late_copies", "mtu_range", "jumbo_trailer_full_buffer",
 CASES += ("ptp_general", "port_disable_rx", "bad_fcs_fast_phases", "ptp_sync_rate",
           "gap_ready", "launch_deficit_10g", "gap_ready_ptp", "launch_deficit_25g",
           "tx_commit_boundary")
+# Fast path at its edges, multicast across speeds, the learn rate and receive settings
+CASES += ("fastpath_streams_busy", "idle_egress_edge", "multicast_mixed_speed",
+          "learning_rate", "rx_commit_boundary", "cpu_egress_load", "reserved_head_busy",
+          "fastpath_collide", "fastpath_meets_queued")
 
 
 def source_digest(root, file_list):
