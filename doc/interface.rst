@@ -1363,6 +1363,16 @@ transmit compensation) when its next frame departs. A frame in progress keeps
 the settings it started with. A shadow write without a commit has no effect on
 traffic.
 
+A frame takes all of its receive settings in one cycle. When its /S/ word is
+taken at the receive pins in cycle ``s``, the frame uses the committed set of
+cycle ``s - 1`` for its stamp, its MTU, the VID of an untagged or VID 0
+frame, learning, the speed of its forwarding decision, its admission and
+whether it may be cut through, and keeps that set to its end. A ``COMMIT``
+with write cycle ``w`` (see `Step, adjust and increment`_) is in the committed
+set from cycle ``w + 2``, so a frame whose /S/ is in cycle ``w + 3`` or later
+is received entirely with the new receive settings, and one whose /S/ is in
+cycle ``w + 2`` or earlier entirely with the old ones.
+
 Global settings (``FORWARD_CTRL``, ``CPU_PAGE_LIMIT``, ``CUT_WORDS``,
 ``AGING_PERIOD``, ``DEVICE_ID``) are not shadowed and apply to frames whose
 decision, admission or departure comes after the write.

@@ -2,7 +2,8 @@
 module tg_rx_mac_chk
   import tg_pkg::*;
 #(
-    parameter int unsigned QUEUE_DEPTH = 8
+    parameter int unsigned QUEUE_DEPTH = 8,
+    parameter int unsigned FRAME_CFG_DEPTH = 4
 ) (
     input logic clk,
     // Reset disables the assertions and clears the checker's own flops
@@ -21,7 +22,10 @@ module tg_rx_mac_chk
     input logic [1:0] queue_write,
     input logic crc_op_valid,
     input logic crc_op_last,
-    input logic [NBYTES_W-1:0] crc_op_nbytes
+    input logic [NBYTES_W-1:0] crc_op_nbytes,
+    input logic [$clog2(FRAME_CFG_DEPTH+1)-1:0] frame_cfg_count,
+    input logic frame_cfg_push,
+    input logic frame_cfg_pop
 );
 
   localparam int unsigned DRAIN_CYCLES = 5;
@@ -86,6 +90,14 @@ module tg_rx_mac_chk
   a_queue_write_order :
   assert property (@(posedge clk) disable iff (!rst_n) queue_write[1] |-> queue_write[0]);
 
+  // Frame settings FIFO
+  a_frame_cfg_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_cfg_push |-> (int'(frame_cfg_count) - int'(frame_cfg_pop)) < int'(FRAME_CFG_DEPTH));
+  a_frame_cfg_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rx_beat_valid && (rx_beat.hdr || rx_beat.sop)) |-> frame_cfg_count != '0);
+
   // Running CRC word sizes
   a_crc_middle_word :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,7 +116,8 @@ module tg_rx_mac_chk
 endmodule
 
 bind tg_rx_mac tg_rx_mac_chk #(
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .FRAME_CFG_DEPTH(FRAME_CFG_DEPTH)
 ) u_tg_rx_mac_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -117,5 +130,8 @@ bind tg_rx_mac tg_rx_mac_chk #(
     .queue_write(dec_queue_write),
     .crc_op_valid(u_fcs_check.op_valid_q),
     .crc_op_last(u_fcs_check.op_last_q),
-    .crc_op_nbytes(u_fcs_check.op_nbytes_q)
+    .crc_op_nbytes(u_fcs_check.op_nbytes_q),
+    .frame_cfg_count(frame_cfg_count_q),
+    .frame_cfg_push(frame_cfg_push),
+    .frame_cfg_pop(frame_cfg_pop)
 );

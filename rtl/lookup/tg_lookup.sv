@@ -7,6 +7,8 @@ module tg_lookup
     input logic clk,
     input logic rst_n,
 
+    // Receive settings of the frame each port is sending us, as the receive
+    // MAC took them at /S/
     input tg_port_cfg_t   port_cfg  [NUM_PORTS],
     // Port enable and soft reset act in the receive MAC, which then sends
     // nothing, so the lookup needs no copy of them

@@ -30,6 +30,8 @@ module tg_rx_mac
     output logic rx_beat_valid,
     output tg_beat_t rx_beat,
     output logic [CYCLE_W-1:0] rx_sof_cycle,
+    // Receive settings of the frame whose header or first data beat is out
+    output tg_port_cfg_t rx_frame_cfg,
 
     output tg_rx_evt_t rx_stat_evt
 );
@@ -164,5 +166,61 @@ module tg_rx_mac
       .rx_beat(rx_beat),
       .rx_sof_cycle(rx_sof_cycle)
   );
+
+  // Frame settings
+  //
+  // The decoder and the stamp use the settings of the cycle before /S/, and we
+  // keep that same set for the parser and the buffer manager, which see the
+  // frame a few cycles later. An entry is pushed with the header beat and
+  // popped when the frame's sop beat leaves, so the head is already the
+  // frame's own set when its header leaves. Every frame sends a sop beat
+  // (an abort included), and a start needs free room in the output queue,
+  // so at most FRAME_CFG_DEPTH frames are ever waiting.
+  localparam int unsigned FRAME_CFG_DEPTH = 4;
+  localparam int unsigned FRAME_CFG_COUNT_W = $clog2(FRAME_CFG_DEPTH + 1);
+
+  tg_port_cfg_t cfg_rx_q;
+  tg_port_cfg_t frame_cfg_q[FRAME_CFG_DEPTH];
+  logic [FRAME_CFG_COUNT_W-1:0] frame_cfg_count_q;
+  logic frame_cfg_push;
+  logic frame_cfg_pop;
+  logic [FRAME_CFG_COUNT_W-1:0] frame_cfg_slot;
+
+  assign frame_cfg_push = (dec_queue_write[0] && dec_queue_beat[0].hdr) ||
+      (dec_queue_write[1] && dec_queue_beat[1].hdr);
+  assign frame_cfg_pop = rx_beat_valid && rx_beat.sop && (frame_cfg_count_q != '0);
+  assign frame_cfg_slot = frame_cfg_count_q - FRAME_CFG_COUNT_W'(frame_cfg_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_rx_q <= '0;
+      frame_cfg_count_q <= '0;
+      for (int entry = 0; entry < FRAME_CFG_DEPTH; entry++) begin
+        frame_cfg_q[entry] <= '0;
+      end
+    end else begin
+      cfg_rx_q <= '0;
+      cfg_rx_q.speed <= cfg.speed;
+      cfg_rx_q.cut_through <= cfg.cut_through;
+      cfg_rx_q.mtu <= cfg.mtu;
+      cfg_rx_q.learn_en <= cfg.learn_en;
+      cfg_rx_q.port_vid <= cfg.port_vid;
+
+      // The last entry stays at the head once the FIFO is empty
+      if (frame_cfg_pop) begin
+        for (int entry = 0; entry < FRAME_CFG_DEPTH - 1; entry++) begin
+          if (FRAME_CFG_COUNT_W'(entry + 1) < frame_cfg_count_q) begin
+            frame_cfg_q[entry] <= frame_cfg_q[entry+1];
+          end
+        end
+      end
+      if (frame_cfg_push) begin
+        frame_cfg_q[frame_cfg_slot[FRAME_CFG_COUNT_W-2:0]] <= cfg_rx_q;
+      end
+      frame_cfg_count_q <= frame_cfg_slot + FRAME_CFG_COUNT_W'(frame_cfg_push);
+    end
+  end
+
+  assign rx_frame_cfg = frame_cfg_q[0];
 
 endmodule

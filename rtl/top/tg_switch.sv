@@ -89,6 +89,8 @@ module tg_switch
   logic cpu_inject_drop;
 
   // Buffer managers
+  tg_port_cfg_t rx_frame_cfg[NUM_PORTS];
+  tg_port_cfg_t ibm_rx_cfg[NUM_XPORTS];
   logic ibm_rx_valid[NUM_XPORTS];
   tg_beat_t ibm_rx_beat[NUM_XPORTS];
   logic [CYCLE_W-1:0] ibm_rx_sof_cycle[NUM_XPORTS];
@@ -223,16 +225,19 @@ module tg_switch
         .rx_beat_valid(rx_beat_valid[port]),
         .rx_beat(rx_beat[port]),
         .rx_sof_cycle(rx_sof_cycle[port]),
+        .rx_frame_cfg(rx_frame_cfg[port]),
         .rx_stat_evt(rx_stat_evt[port])
     );
 
     assign ibm_rx_valid[port] = rx_beat_valid[port];
+    assign ibm_rx_cfg[port] = rx_frame_cfg[port];
     assign ibm_rx_beat[port] = rx_beat[port];
     assign ibm_rx_sof_cycle[port] = rx_sof_cycle[port];
     assign ibm_fwd[port] = lookup_ibm_fwd[port];
   end
 
   assign ibm_rx_valid[CPU_PORT] = cpu_ibm_beat_valid;
+  assign ibm_rx_cfg[CPU_PORT] = port_cfg[CPU_PORT];
   assign ibm_rx_beat[CPU_PORT] = cpu_ibm_beat;
   assign ibm_rx_sof_cycle[CPU_PORT] = cpu_ibm_sof_cycle;
   assign ibm_fwd[CPU_PORT] = cpu_ibm_fwd;
@@ -241,7 +246,7 @@ module tg_switch
   tg_lookup u_lookup (
       .clk(clk),
       .rst_n(core_rst_n),
-      .port_cfg(port_cfg[0:NUM_PORTS-1]),
+      .port_cfg(rx_frame_cfg),
       .port_ctl(port_ctl[0:NUM_PORTS-1]),
       .global_cfg(global_cfg),
       .rx_beat_valid(rx_beat_valid),
@@ -264,7 +269,7 @@ module tg_switch
         .clk(clk),
         .rst_n(core_rst_n),
         .ctl(port_ctl[port]),
-        .cfg(port_cfg[port]),
+        .cfg(ibm_rx_cfg[port]),
         .global_cfg(global_cfg),
         .egress_fast_map(egress_fast_map),
         .egress_enable_map(egress_enable_map),
