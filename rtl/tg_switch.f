@@ -23,6 +23,7 @@ rtl/lookup/tg_lookup_pkg.sv
 rtl/lookup/tg_age_timer.sv
 rtl/lookup/tg_engine_broadcast.sv
 rtl/lookup/tg_engine_front.sv
+rtl/lookup/tg_engine_learn.sv
 rtl/lookup/tg_engine_search.sv
 rtl/lookup/tg_engine_sweep.sv
 rtl/lookup/tg_engine_walk.sv

@@ -17,8 +17,7 @@ module tg_lookup_chk
     input tg_event_t lookup_cpu_event,
     input logic cpu_lookup_event_ready,
     input logic engine_copy_post,
-    input tg_tbl_write_t engine_copy_write,
-    input logic [NUM_COPIES-1:0] copy_pending
+    input logic [NUM_COPIES-1:0][COPY_WRITE_DEPTH-1:0] copy_fill
 );
 
   // Frames waiting for their final result, per port
@@ -71,22 +70,16 @@ module tg_lookup_chk
   logic busy_q;
   logic event_stalled_q;
   tg_event_t event_q;
-  logic post_q;
-  tg_tbl_write_t write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
       event_stalled_q <= 1'b0;
       event_q <= '0;
-      post_q <= 1'b0;
-      write_q <= '0;
     end else begin
       busy_q <= lookup_ctrl_busy;
       event_stalled_q <= lookup_cpu_event.valid && !cpu_lookup_event_ready;
       event_q <= lookup_cpu_event;
-      post_q <= engine_copy_post;
-      write_q <= engine_copy_write;
     end
   end
 
@@ -97,14 +90,16 @@ module tg_lookup_chk
   done_ends_busy :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_ctrl_done |-> busy_q);
 
-  // Row writes: a new one is posted only when no copy still holds the last
-  // one, so every copy applies them in posting order
-  post_after_all_applied :
-  assert property (@(posedge clk) disable iff (!rst_n) engine_copy_post |-> copy_pending == '0);
+  // Row writes: never one into a full copy queue
+  for (genvar copy = 0; copy < NUM_COPIES; copy++) begin : g_copy
+    post_into_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        engine_copy_post |-> !copy_fill[copy][COPY_WRITE_DEPTH-1]);
 
-  write_stable_while_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (copy_pending != '0) && !post_q |-> engine_copy_write == write_q);
+    fill_is_thermometer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (copy_fill[copy] & ~(copy_fill[copy] >> 1)) == (copy_fill[copy] ^ (copy_fill[copy] >> 1)));
+  end
 
   // Event handshake
   event_held_until_taken :
@@ -125,6 +120,5 @@ bind tg_lookup tg_lookup_chk u_lookup_chk (
     .lookup_cpu_event(lookup_cpu_event),
     .cpu_lookup_event_ready(cpu_lookup_event_ready),
     .engine_copy_post(engine_copy_post),
-    .engine_copy_write(engine_copy_write),
-    .copy_pending(copy_pending)
+    .copy_fill(copy_fill)
 );

@@ -12,7 +12,7 @@ module tg_lookup_copy_chk
     input logic [1:0] da_hold_q,
     input logic da_serve,
     input logic da_serve_port,
-    input logic write_pending_q,
+    input logic [$clog2(COPY_WRITE_DEPTH):0] write_count_q,
     input logic write_apply,
     input logic engine_copy_post,
     input logic [1:0] sa_pending_q,
@@ -44,11 +44,13 @@ module tg_lookup_copy_chk
       {da_serve, write_apply, sa_serve, init_active}
   ));
 
+  // Row write queue
   apply_only_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) write_apply |-> write_pending_q);
+  assert property (@(posedge clk) disable iff (!rst_n) write_apply |-> write_count_q != '0);
 
-  no_post_over_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) engine_copy_post |-> !write_pending_q);
+  no_post_into_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_copy_post |-> int'(write_count_q) < int'(COPY_WRITE_DEPTH));
 
 endmodule
 
@@ -62,7 +64,7 @@ bind tg_lookup_copy tg_lookup_copy_chk #(
     .da_hold_q(da_hold_q),
     .da_serve(da_serve),
     .da_serve_port(da_serve_port),
-    .write_pending_q(write_pending_q),
+    .write_count_q(write_count_q),
     .write_apply(write_apply),
     .engine_copy_post(engine_copy_post),
     .sa_pending_q(sa_pending_q),

@@ -1,7 +1,8 @@
 // Row writes of the update engine to the master and every lookup copy. After
-// reset we clear every row of the master and the copies together. Later each
-// row write is posted for one cycle and held until no copy has it pending, and
-// only then do we report it done to the step that asked for it.
+// reset we clear every row of the master and the copies together. Later the
+// learn pipeline posts its writes straight away, having reserved room in the
+// copy queues beforehand. A write of the slow path is posted once the copies
+// have room, and reported done when no copy holds any write.
 module tg_engine_broadcast
   import tg_pkg::*;
   import tg_lookup_pkg::*;
@@ -9,6 +10,7 @@ module tg_engine_broadcast
     input logic clk,
     input logic rst_n,
 
+    input tg_row_write_req_t learn_write_req,
     input tg_row_write_req_t front_write_req,
     input tg_row_write_req_t walk_write_req,
     input tg_row_write_req_t sweep_write_req,
@@ -20,8 +22,10 @@ module tg_engine_broadcast
 
     output logic engine_copy_post,
     output tg_tbl_write_t engine_copy_write,
-    input logic copies_pending
+    input logic [COPY_WRITE_DEPTH-1:0] copies_fill
 );
+
+  localparam int unsigned FILL_W = $clog2(COPY_WRITE_DEPTH + 1);
 
   typedef enum logic [1:0] {
     BROADCAST_INIT,
@@ -35,9 +39,17 @@ module tg_engine_broadcast
   tg_tbl_write_t write_q;
   logic [TBL_ADDR_W-1:0] init_addr_q;
   logic init_done_q;
+  logic slow_post;
+  logic post_q;
+  logic [FILL_W-1:0] fill_q;
 
-  // Only one engine step owns the broadcast at a time
+  // Only one step of the slow path owns the broadcast at a time
   assign write_req = front_write_req | walk_write_req | sweep_write_req;
+
+  // The copies' fill is a cycle old, so the write posted in that cycle is
+  // counted on top of it
+  assign slow_post = (state_q == BROADCAST_POST) &&
+      ((FILL_W + 1)'(fill_q) + (FILL_W + 1)'(post_q) < (FILL_W + 1)'(COPY_WRITE_DEPTH));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,7 +57,17 @@ module tg_engine_broadcast
       write_q <= '0;
       init_addr_q <= '0;
       init_done_q <= 1'b0;
+      post_q <= 1'b0;
+      fill_q <= '0;
     end else begin
+      post_q <= engine_copy_post;
+      fill_q <= '0;
+      for (int level = 0; level < COPY_WRITE_DEPTH; level++) begin
+        if (copies_fill[level]) begin
+          fill_q <= FILL_W'(level + 1);
+        end
+      end
+
       unique case (state_q)
         BROADCAST_INIT: begin
           init_addr_q <= init_addr_q + TBL_ADDR_W'(1);
@@ -63,11 +85,13 @@ module tg_engine_broadcast
         end
 
         BROADCAST_POST: begin
-          state_q <= BROADCAST_WAIT;
+          if (slow_post) begin
+            state_q <= BROADCAST_WAIT;
+          end
         end
 
         BROADCAST_WAIT: begin
-          if (!copies_pending) begin
+          if (copies_fill == '0) begin
             state_q <= BROADCAST_IDLE;
           end
         end
@@ -79,13 +103,15 @@ module tg_engine_broadcast
     end
   end
 
-  assign write_done = (state_q == BROADCAST_WAIT) && !copies_pending;
+  // The copies count a write from the cycle after its post, so the first
+  // cycle of the wait already sees it
+  assign write_done = (state_q == BROADCAST_WAIT) && (copies_fill == '0);
 
   assign init_active = (state_q == BROADCAST_INIT);
   assign init_addr = init_addr_q;
   assign init_done = init_done_q;
 
-  assign engine_copy_post = (state_q == BROADCAST_POST);
-  assign engine_copy_write = write_q;
+  assign engine_copy_post = learn_write_req.valid || slow_post;
+  assign engine_copy_write = learn_write_req.valid ? learn_write_req.write : write_q;
 
 endmodule

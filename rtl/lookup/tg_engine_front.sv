@@ -1,8 +1,10 @@
-// Command and learning front end of the update engine. We take one table
-// command, aging turn or learn request at a time, in that order of priority,
-// read the two master rows of the key and decide on the row write. A cuckoo
-// walk or a sweep runs in its own module while we wait, and the command is
-// answered once its last row write has reached every copy.
+// Slow path of the update engine. We take one table command, aging turn or
+// learn request that needs a cuckoo walk at a time, in that order of
+// priority, read the two master rows of the key and decide on the row write.
+// A job starts only while the learn pipeline is idle, and holds new learns
+// back until it ends. A cuckoo walk or a sweep runs in its own module while
+// we wait, and the command is answered once its last row write has reached
+// every copy.
 module tg_engine_front
   import tg_pkg::*;
   import tg_lookup_pkg::*;
@@ -17,7 +19,9 @@ module tg_engine_front
     input tg_learn_req_t queue_engine_learn,
     output logic engine_queue_pop,
 
-    input logic init_done,
+    input  logic init_done,
+    input  logic learn_idle,
+    output logic front_learn_enable,
 
     output logic front_job_mc,
     output tg_engine_key_t front_hash_key,
@@ -125,6 +129,11 @@ module tg_engine_front
     index_stash_slot = STASH_W'(cmd_q.index - index_stash_base);
   end
 
+  // A job starts only once the learns ahead of it are in every copy
+  logic job_start;
+
+  assign job_start = (state_q == FRONT_IDLE) && learn_idle;
+
   // Checks of a new command
   logic cmd_key_ok;
   logic cmd_vlan_write;
@@ -138,9 +147,9 @@ module tg_engine_front
     end else if (cmd_q.table_sel == TBL_MC) begin
       cmd_key_ok = (cmd_q.key[IP_W-1:IP_W-4] == 4'hE);
     end
-    cmd_vlan_write = (state_q == FRONT_IDLE) && cmd_q.valid && (cmd_q.op == TBL_OP_VLAN_WRITE) &&
+    cmd_vlan_write = job_start && cmd_q.valid && (cmd_q.op == TBL_OP_VLAN_WRITE) &&
         (cmd_q.table_sel == TBL_VLAN);
-    cmd_flush = (state_q == FRONT_IDLE) && cmd_q.valid && (cmd_q.op == TBL_OP_FLUSH_DYNAMIC) &&
+    cmd_flush = job_start && cmd_q.valid && (cmd_q.op == TBL_OP_FLUSH_DYNAMIC) &&
         (cmd_q.table_sel == TBL_UC);
   end
 
@@ -273,13 +282,15 @@ module tg_engine_front
 
   // An owed aging visit goes ahead of learn requests, which could otherwise
   // keep the engine busy for good under a stream of new addresses
-  assign front_sweep_grant = (state_q == FRONT_IDLE) && init_done && !cmd_q.valid;
+  assign front_sweep_grant = job_start && init_done && !cmd_q.valid;
   assign front_sweep_flush = cmd_flush;
 
   assign front_event = ((state_q == FRONT_FINISH) && event_q.valid) ? event_q : '0;
 
-  assign engine_queue_pop = (state_q == FRONT_IDLE) && init_done && !cmd_q.valid &&
-      !sweep_front_pending && queue_engine_learn.valid;
+  assign engine_queue_pop = job_start && init_done && !cmd_q.valid && !sweep_front_pending &&
+      queue_engine_learn.valid;
+  assign front_learn_enable = (state_q == FRONT_IDLE) && init_done && !cmd_q.valid &&
+      !sweep_front_pending && !queue_engine_learn.valid;
   assign lookup_ctrl_busy = !init_done || cmd_q.valid || cmd_active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -310,7 +321,7 @@ module tg_engine_front
       unique case (state_q)
         FRONT_IDLE: begin
           event_q <= '0;
-          if (cmd_q.valid) begin
+          if (job_start && cmd_q.valid) begin
             cmd_q.valid <= 1'b0;
             cmd_active_q <= 1'b1;
             job_q <= JOB_CMD;

@@ -111,7 +111,8 @@ module tg_lookup
   logic [TBL_ADDR_W-1:0] init_addr;
   logic engine_copy_post;
   tg_tbl_write_t engine_copy_write;
-  logic [NUM_COPIES-1:0] copy_pending;
+  logic [NUM_COPIES-1:0][COPY_WRITE_DEPTH-1:0] copy_fill;
+  logic [COPY_WRITE_DEPTH-1:0] copies_fill;
   tg_learn_req_t queue_engine_learn;
   logic engine_queue_pop;
   logic engine_event_drop;
@@ -132,7 +133,7 @@ module tg_lookup
       .init_done(init_done),
       .engine_copy_post(engine_copy_post),
       .engine_copy_write(engine_copy_write),
-      .copies_pending(|copy_pending),
+      .copies_fill(copies_fill),
       .lookup_cpu_event(lookup_cpu_event),
       .cpu_lookup_event_ready(cpu_lookup_event_ready),
       .engine_event_drop(engine_event_drop)
@@ -161,11 +162,19 @@ module tg_lookup
         .port_copy_sa_req(sa_req),
         .engine_copy_post(engine_copy_post),
         .engine_copy_write(engine_copy_write),
-        .copy_engine_pending(copy_pending[copy]),
+        .copy_engine_fill(copy_fill[copy]),
         .copy_port_da_result(da_result),
         .copy_port_sa_result(sa_result),
         .copy_sa_drop(copy_sa_drop[2*copy+:2])
     );
+  end
+
+  // Deepest write queue of any copy
+  always_comb begin
+    copies_fill = '0;
+    for (int copy = 0; copy < NUM_COPIES; copy++) begin
+      copies_fill |= copy_fill[copy];
+    end
   end
 
   // Learn requests

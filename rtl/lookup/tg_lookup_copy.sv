@@ -1,7 +1,7 @@
 // One copy of the unicast, multicast and VLAN tables, shared by a pair of
 // ports. Every cycle the copy grants its RAMs to one access: a DA lookup
-// (held ones first, so a DA waits at most one cycle), else the pending row
-// write from the update engine, else the oldest SA lookup. Results are
+// (held ones first, so a DA waits at most one cycle), else the oldest SA
+// lookup, else the oldest queued row write from the update engine. Results are
 // compared in the cycle the RAMs return their rows, against the stash as it
 // stands in that cycle, which matches the RAM contents read one cycle before.
 module tg_lookup_copy
@@ -19,7 +19,8 @@ module tg_lookup_copy
 
     input logic engine_copy_post,
     input tg_tbl_write_t engine_copy_write,
-    output logic copy_engine_pending,
+    // Queued row writes, as a thermometer
+    output logic [COPY_WRITE_DEPTH-1:0] copy_engine_fill,
 
     output tg_da_result_t copy_port_da_result[2],
     output tg_sa_result_t copy_port_sa_result[2],
@@ -69,26 +70,8 @@ module tg_lookup_copy
     end
   end
 
-  // Row write from the update engine
-  logic write_pending_q;
-  logic write_apply;
-
-  assign write_apply = write_pending_q && !da_serve && !init_active;
-  assign copy_engine_pending = write_pending_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_pending_q <= 1'b0;
-    end else begin
-      if (engine_copy_post) begin
-        write_pending_q <= 1'b1;
-      end else if (write_apply) begin
-        write_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  // SA lookups wait for a free cycle, or are dropped
+  // SA lookups go ahead of row writes, and are dropped after waiting
+  // SA_WAIT_MAX cycles for DA lookups
   logic [1:0] sa_pending_q;
   tg_lkp_req_t sa_req_q[2];
   logic [SA_AGE_W-1:0] sa_age_q[2];
@@ -97,7 +80,7 @@ module tg_lookup_copy
   logic [1:0] sa_expire;
 
   always_comb begin
-    sa_serve = !init_active && !da_serve && !write_apply && (|sa_pending_q);
+    sa_serve = !init_active && !da_serve && (|sa_pending_q);
     if (sa_pending_q[0] && sa_pending_q[1]) begin
       sa_serve_port = sa_age_q[1] > sa_age_q[0];
     end else begin
@@ -135,6 +118,43 @@ module tg_lookup_copy
     end
   end
 
+  // Row writes from the update engine, applied in order
+  localparam int unsigned WRITE_PTR_W = $clog2(COPY_WRITE_DEPTH);
+
+  tg_tbl_write_t write_queue_q[COPY_WRITE_DEPTH];
+  logic [WRITE_PTR_W-1:0] write_head_q;
+  logic [WRITE_PTR_W:0] write_count_q;
+  logic write_pending;
+  logic write_apply;
+
+  assign write_pending = (write_count_q != '0);
+  assign write_apply   = write_pending && !da_serve && !sa_serve && !init_active;
+
+  always_comb begin
+    for (int level = 0; level < COPY_WRITE_DEPTH; level++) begin
+      copy_engine_fill[level] = (write_count_q > (WRITE_PTR_W + 1)'(level));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_head_q  <= '0;
+      write_count_q <= '0;
+      for (int entry = 0; entry < COPY_WRITE_DEPTH; entry++) begin
+        write_queue_q[entry] <= '0;
+      end
+    end else begin
+      if (engine_copy_post) begin
+        write_queue_q[write_head_q+WRITE_PTR_W'(write_count_q)] <= engine_copy_write;
+      end
+      if (write_apply) begin
+        write_head_q <= write_head_q + WRITE_PTR_W'(1);
+      end
+      write_count_q <= write_count_q + (WRITE_PTR_W + 1)'(engine_copy_post) -
+          (WRITE_PTR_W + 1)'(write_apply);
+    end
+  end
+
   // RAM access of this cycle
   tg_lkp_req_t access_req;
   logic [WAYS-1:0] store_read;
@@ -158,7 +178,7 @@ module tg_lookup_copy
       .store_init(init_active),
       .store_init_addr(init_addr),
       .store_write(write_apply),
-      .store_write_data(engine_copy_write),
+      .store_write_data(write_queue_q[write_head_q]),
       .store_read(store_read),
       .store_mc(store_mc),
       .store_bucket(store_bucket),

@@ -24,6 +24,8 @@ package tg_lookup_pkg;
   localparam int unsigned MAX_MOVES = 8;
   localparam int unsigned WALK_TRIES = 4;
   localparam int unsigned SA_WAIT_MAX = 4;
+  // Row writes a copy can hold before it applies them
+  localparam int unsigned COPY_WRITE_DEPTH = 4;
 
   // Entry index space seen by software
   localparam int unsigned UC_WAY_ENTRIES = UC_BUCKETS * BUCKET_ENTRIES;

@@ -1,7 +1,8 @@
-// Update engine, the only writer of the tables. It keeps the master copy and
-// runs table commands, learn requests and aging one job at a time. Every row
-// it writes to the master goes to all copies as well, and a job moves on only
-// once each copy has applied the write.
+// Update engine, the only writer of the tables. It keeps the master copy,
+// runs learn requests in a pipeline with several in flight, and runs table
+// commands, aging visits and learns that need a cuckoo walk one job at a time
+// in the slow path, between learns. Every row written to the master goes to
+// all copies as well, through a short write queue in each copy.
 module tg_update_engine
   import tg_pkg::*;
   import tg_lookup_pkg::*;
@@ -24,7 +25,7 @@ module tg_update_engine
 
     output logic engine_copy_post,
     output tg_tbl_write_t engine_copy_write,
-    input logic copies_pending,
+    input logic [COPY_WRITE_DEPTH-1:0] copies_fill,
 
     output tg_event_t lookup_cpu_event,
     input logic cpu_lookup_event_ready,
@@ -90,10 +91,11 @@ module tg_update_engine
   tg_master_read_t front_master_read;
   tg_master_read_t walk_master_read;
   tg_master_read_t sweep_master_read;
+  tg_master_read_t learn_master_read;
   tg_master_read_t master_read;
 
   always_comb begin
-    master_read = front_master_read | walk_master_read | sweep_master_read;
+    master_read = front_master_read | walk_master_read | sweep_master_read | learn_master_read;
     if (master_read.read == '0) begin
       master_read.mc = job_mc;
     end
@@ -158,7 +160,33 @@ module tg_update_engine
       .search_free(search_free)
   );
 
-  // Commands and learning
+  // Learn pipeline
+  logic learn_enable;
+  logic learn_idle;
+  tg_row_write_req_t learn_write_req;
+  tg_learn_req_t learn_walk_req;
+  logic walk_pop;
+  tg_event_t learn_event;
+
+  tg_engine_learn u_learn (
+      .clk(clk),
+      .rst_n(rst_n),
+      .learn_enable(learn_enable),
+      .queue_engine_learn(queue_engine_learn),
+      .engine_queue_pop(engine_queue_pop),
+      .learn_master_read(learn_master_read),
+      .master_uc_row(uc_rdata),
+      .master_uc_stash(uc_stash),
+      .learn_write_req(learn_write_req),
+      .copies_fill(copies_fill),
+      .engine_copy_post(engine_copy_post),
+      .learn_walk_req(learn_walk_req),
+      .walk_pop(walk_pop),
+      .learn_event(learn_event),
+      .learn_idle(learn_idle)
+  );
+
+  // Commands, aging turns and walking learns
   tg_row_write_req_t front_write_req;
   logic write_done;
   logic front_walk_idle;
@@ -181,9 +209,11 @@ module tg_update_engine
       .ctrl_lookup_cmd(ctrl_lookup_cmd),
       .lookup_ctrl_rsp(lookup_ctrl_rsp),
       .lookup_ctrl_busy(lookup_ctrl_busy),
-      .queue_engine_learn(queue_engine_learn),
-      .engine_queue_pop(engine_queue_pop),
+      .queue_engine_learn(learn_walk_req),
+      .engine_queue_pop(walk_pop),
       .init_done(init_done),
+      .learn_idle(learn_idle),
+      .front_learn_enable(learn_enable),
       .front_job_mc(job_mc),
       .front_hash_key(hash_key),
       .hash_bucket(hash_bucket),
@@ -260,6 +290,7 @@ module tg_update_engine
   tg_engine_broadcast u_broadcast (
       .clk(clk),
       .rst_n(rst_n),
+      .learn_write_req(learn_write_req),
       .front_write_req(front_write_req),
       .walk_write_req(walk_write_req),
       .sweep_write_req(sweep_write_req),
@@ -269,13 +300,22 @@ module tg_update_engine
       .init_done(init_done),
       .engine_copy_post(engine_copy_post),
       .engine_copy_write(engine_copy_write),
-      .copies_pending(copies_pending)
+      .copies_fill(copies_fill)
   );
 
   // Events towards the CPU port
   tg_event_t event_push;
 
-  assign event_push = sweep_event.valid ? sweep_event : front_event;
+  // The slow path starts only once every learn event has left, so the
+  // three sources never push in one cycle
+  always_comb begin
+    event_push = learn_event;
+    if (sweep_event.valid) begin
+      event_push = sweep_event;
+    end else if (front_event.valid) begin
+      event_push = front_event;
+    end
+  end
 
   tg_event_queue u_event_queue (
       .clk(clk),

@@ -11,6 +11,7 @@ rtl/lookup/tg_age_timer.sv
 rtl/lookup/tg_event_queue.sv
 rtl/lookup/tg_table_store.sv
 rtl/lookup/tg_engine_front.sv
+rtl/lookup/tg_engine_learn.sv
 rtl/lookup/tg_engine_walk.sv
 rtl/lookup/tg_engine_sweep.sv
 rtl/lookup/tg_engine_broadcast.sv
