@@ -153,9 +153,13 @@ Each pair of ports shares one copy of the three tables, and the update engine
 keeps one more, the master. In the 32-port build that is 17 copies of about
 1.4 Mbit each. We pay this memory so that every DA lookup has a fixed latency
 with at most one cycle of wait. Every cycle a copy serves one access, in this
-order: a DA lookup of one of its two ports (a held one first), the next row
-write from the update engine, then the oldest SA lookup. An SA lookup not
-served within four cycles is dropped and counted.
+order: a DA lookup of one of its two ports (a held one first), the oldest SA
+lookup, then the oldest row write queued by the update engine. An SA lookup
+not served within four cycles is dropped and counted. SA lookups go ahead of
+row writes because the engine can post a write every other cycle, and SA
+lookups placed behind such writes starved, which lost learn requests. Writes
+can wait, since the engine reserves room in the copy queues before it starts
+a learn.
 
 The master and every copy are the same table store (``tg_table_store``): one
 one-port RAM per way for each of the unicast and multicast tables, one for the
@@ -186,23 +190,76 @@ those 23 bits, one entry in the normal case.
 Update engine
 ~~~~~~~~~~~~~
 
-The update engine is the only writer of the tables. It runs CPU commands,
-learning and aging. It reads the master, writes a whole bucket row to the
-master and queues the same row write, in order, to every copy. A command
-completes only when every copy has applied it. A cuckoo insert moves at most
-eight entries and writes each entry's new place before clearing its old one,
-so every entry can be found in every copy in every cycle.
+The update engine is the only writer of the tables. It reads the master,
+writes a whole bucket row (or one stash entry) to the master, and posts the
+same write to every copy. Each copy queues up to four posted writes and
+applies them in order in cycles without a lookup, so a row changes in one
+cycle in every copy and a frame keeps the result of the one read it made.
 
 Learning requests come from the SA lookups. A miss or a move sends a learn
 request and a hit with its hit bit clear sends a refresh. They are held until
 the frame ends and dropped if the frame is bad, so a bad frame never teaches
-the table anything.
+the table anything. The requests of all ports meet in the learn queue, one
+slot per port and a four-deep FIFO filled round-robin.
 
-The engine takes one job at a time: a table command first, then an aging visit
-that is due, then a learn request. Aging goes ahead of learning because a
-steady stream of new addresses would otherwise hold the sweep off for good.
+Learns run in a four-stage pipeline (``tg_engine_learn``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - key
+     - the request is taken from the learn queue and both bucket hashes are
+       formed
+   * - read
+     - both master rows are read
+   * - match
+     - the key is searched in the rows and the stash, and the change is
+       chosen: update in place, insert into a free slot, nothing, or a walk
+   * - write
+     - the row is written to the master and posted to the copies
+
+A read waits while the write stage holds the master RAMs, which are one-port,
+so learns that change the table go at most one every two cycles. A learn
+that finds nothing to change takes no write slot. At exactly one new address
+every two cycles any jitter in arrival builds a backlog in the learn queue,
+so the rate we promise without loss is one every three cycles.
+
+The request in the match stage read its rows one cycle before the write stage
+wrote its own, so that write is forwarded into its search, row or stash entry
+alike. Two requests on one bucket therefore always see each other, and two
+requests for the same key are applied in queue order (the second finds the
+first one's entry). A read starts only when the copies, the event queue and
+the walk queue have room for every write and event ahead of it, so the stages
+behind it never stall.
+
+A new key whose two rows are full needs a cuckoo walk, which the pipeline does
+not do. The learn leaves the pipeline without writing and waits in a two-entry
+walk queue, and no new learn enters until the walk is done. A later learn of
+the same key that is already in flight sees the same full rows, since the
+pipeline only fills slots, so it follows into the walk queue in order.
+
+Table commands, aging visits and walks run in the slow path
+(``tg_engine_front`` with the walk and sweep modules), one at a time: a
+table command first, then a due aging visit, then a walk. While one of them
+waits or runs, no learn enters the pipeline, and the slow path starts only
+once the learns in flight have reached every copy. A command, visit or walk
+therefore never meets a learn on the same entry, and waits at most a few
+cycles for the pipeline to drain. A walk moves at most eight entries and
+writes each entry's new place before clearing its old one, so every entry can
+be found in every copy in every cycle. A slow-path write waits until no copy
+holds any write, so a command completes only when every copy has applied it.
+
+Learned and moved events of the pipeline wait in an eight-entry retire queue
+until every copy holds their write. Each entry counts the writes posted after
+its own, and the copies report their deepest write queue. Once that depth is
+no more than the count, every copy has applied the write and the event goes to
+the CPU port.
+
 The sweep timer counts the visits that fall due while the engine is busy, up
 to 15, so a long command delays the sweep but does not make it skip a row.
+Learning delays a visit only by the drain of the pipeline.
 
 Buffer manager
 --------------

@@ -10,6 +10,8 @@ cases, and row 16 replaces the fix of row 8. Rows 18 to 30 come from a review
 of the one-step correction at 25G and of the launch rule it changed, worked
 through from the specification and the design notes alone. Rows 24 to 30 are
 not fixed in the design yet, and each is also in the README's known issues.
+Rows 31 and 32 were open faults of the lookup, now fixed, and their fixes have
+not had a review of their own.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -299,6 +301,27 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        the exceptions must be written once.
      - top-level cases ``multicast_split`` and ``multicast_idle_busy`` (one
        speed only)
+   * - 31
+     - The update engine served one learn request at a time, about eight
+       cycles each, so with one new source address every 10 cycles about one
+       request in six was dropped, and a steady stream of them kept aging
+       visits waiting.
+     - medium
+     - Learns run in a four-stage pipeline with the row write forwarded to
+       the learn behind it. Commands, visits and cuckoo walks run between
+       learns. Each copy queues four row writes and serves SA lookups ahead
+       of them. The lossless rate is one new address every three cycles.
+     - unit test ``lookup`` (``learning``, ``aging under learning``). The
+       learn rate is not covered yet.
+   * - 32
+     - The lookup took a frame's port VID, learning bit and speed at its first
+       data word and the buffer manager took speed, cut-through and MTU at the
+       header beat, while the receive MAC took its settings at /S/. A
+       ``COMMIT`` in between gave one frame a mix of old and new settings.
+     - medium
+     - The receive MAC queues the settings of the cycle before /S/ with each
+       header and hands them on with the frame.
+     - not covered yet
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a

@@ -679,17 +679,42 @@ the frame's VID, and the outcome depends on what is found:
      - none, its port and hit bit stay as the CPU wrote them
      - none
 
-A learn request is made once the frame has ended good, and the change follows
-a few cycles later when the update engine is free (table commands and aging
-visits go first), so frames that start before
-the change may still see the old entry. Every change is made in every table
-copy before its event message is queued, so a frame that starts after the
-event has been taken on ``m_axis`` sees the new entry. Two frames with the same
-new source address close together both ask, and the second finds the entry
-learned by the first, so the CPU sees one learned event. A request is lost
-when the source lookup is not served (``SA_DROPS``) or when the port already
-has a request waiting to enter the learn queue (``LEARN_DROPS``). No event is
-sent for a lost request, and the next frame from the address asks again.
+A learn request is made once the frame has ended good. The requests of all
+ports enter one learn queue, which takes at most one request a cycle, and the
+update engine applies them in the order they entered it. Learning loses no
+request while new source addresses arrive at most one every three cycles
+summed over all ports (107 million a second) and no table command, aging
+visit or cuckoo walk is running. A request that changes the table holds the
+update engine for two cycles, so the engine peaks at one every two cycles,
+and a request that changes nothing holds it for one. This is far below
+the 3.7 new addresses a cycle that 32 ports of 64-byte frames could offer, but
+at the lossless rate the whole unicast table (8,192 entries) fills in 24,576
+cycles (76 us), so a faster sustained stream of new addresses is a flood that
+the table could not hold anyway.
+
+Frames that start before the change may still see the old entry. Every change
+is made in every table copy before its event message is queued, so a frame
+that starts after the event has been taken on ``m_axis`` sees the new entry.
+Two frames with the same new source address close together both ask, and the
+second finds the entry learned by the first, so the CPU sees one learned
+event. A request is lost when the source lookup is not served within four
+cycles, which only DA lookups of the same table copy can cause (``SA_DROPS``),
+or when it arrives at its port's slot of the learn queue while the slot still
+holds an earlier request of that port that the queue has not yet taken
+(``LEARN_DROPS``). The queue takes a slot's request round-robin over the
+ports while it has room, and it drains at the engine's rate, so
+``LEARN_DROPS`` counts only while new addresses arrive faster than the engine
+writes them. No event is sent for a lost request, and the next frame from the
+address asks again.
+
+A table command, an aging visit and a learn that needs a cuckoo walk are run
+one at a time, and each is atomic. While one of them waits or runs, no new
+learn request is started, and it starts only once the learns started before
+it are in every table copy. On one entry a command or a visit is therefore
+applied after every learn request started before it and before every one
+started after it. Which requests those are depends on the timing of the learn
+queue, so the order of a learn and a command on the same entry is free (see
+`Requests that meet`_).
 
 The aging sweep visits the unicast table row by row. It ticks every 16 x
 ``AGING_PERIOD`` cycles and visits one slot per tick, in the order of the
@@ -698,14 +723,17 @@ those of way 1, slots 2,560 to 2,567 the stash entries, and slots 2,568 to
 4,095 visit nothing. A whole pass therefore takes ``AGING_PERIOD`` x 65,536
 cycles. The slot of an entry is its index divided by 4 for the buckets and
 2,560 plus the stash slot for the stash (see `Format and capacity`_). A visit
-is made when the update engine is next free, after any table command that is
-waiting but ahead of learn requests. Visits that fall due while the engine is
-busy are kept in order, up to 15 of them, so a busy engine delays the sweep
-but does not skip a slot. At each visit every dynamic entry of the slot whose
-hit bit is set has it cleared, and every dynamic entry whose hit bit is
-already clear is deleted with an aged event. Static entries and multicast
-entries never age. A dynamic entry is therefore deleted at the second visit
-after the last frame that refreshed it, between one and two passes later. The
+is made after any table command that is waiting but ahead of learn requests,
+once the learn requests already started are in every copy. Visits that fall
+due while the engine is busy are kept in order, up to 15 of them, so a busy
+engine delays the sweep but does not skip a slot. Learning delays a visit by
+at most the few cycles the started requests take, so only table commands and
+cuckoo walks can make visits wait behind each other. At each visit every
+dynamic entry of the slot whose hit bit is set has it cleared, and every
+dynamic entry whose hit bit is already clear is deleted with an aged event.
+Static entries and multicast entries never age. A dynamic entry is therefore
+deleted at the second visit after the last frame that refreshed it, between
+one and two passes later. The
 ticks start when ``STATUS.init_done`` is set. A period of 0 stops the ticks,
 and a later nonzero period starts counting again from its write while the
 sweep goes on from the slot it had reached.
@@ -1590,6 +1618,9 @@ accept either order.
    * - CPU command and a learn, move or aging change of the same entry
      - the two are applied one after the other in either order. Each is atomic,
        and an entry deleted by the CPU may be learned again by the next frame.
+   * - two learn requests on one bucket or for one address
+     - applied in the order they entered the learn queue, each seeing the
+       change of the one before.
    * - ``TBL_CMD`` written while busy
      - the write is ignored. Software must wait for done.
    * - counter read and an increment in the same cycle
