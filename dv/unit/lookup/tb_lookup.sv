@@ -1414,6 +1414,125 @@ module tb_lookup;
     close_test("aging under learning");
   endtask
 
+  // Way-0 bucket of a unicast key. It only picks keys that collide, and no
+  // expected value comes from it
+  function automatic int unsigned uc_bucket0(logic [11:0] vid, logic [47:0] mac);
+    logic [15:0] crc;
+    logic [59:0] key;
+    key = {vid, mac};
+    crc = tg_lookup_pkg::HASH_SEED_WAY0;
+    for (int index = 59; index >= 0; index--) begin
+      if (crc[15] ^ key[index]) crc = {crc[14:0], 1'b0} ^ tg_lookup_pkg::HASH_POLY_WAY0;
+      else crc = {crc[14:0], 1'b0};
+    end
+    return (32'(crc) * UC_BUCKETS) >> 16;
+  endfunction
+
+  // Learns in flight together: new addresses that share one way-0 bucket,
+  // sent back to back from every port, and one address that moves while the
+  // others are still in the pipeline. Each must end up once in the table, on
+  // its last port, with one learned event (and one moved event for the move).
+  task automatic test_learn_hazards();
+    localparam int unsigned KEYS = 12;
+    tg_tbl_rsp_t rsp;
+    logic [47:0] macs[$];
+    int unsigned ports[$];
+    int unsigned target;
+    int unsigned learned_count;
+    int unsigned moved_count;
+    int unsigned first_port;
+    int unsigned second_port;
+    int unsigned drops_before;
+    int unsigned sa_drops_before;
+    frame_t frame;
+
+    tbl_cmd(TBL_OP_FLUSH_DYNAMIC, TBL_UC, '0, '0, '0, '0, 0, 0, 0, rsp);
+    if (rsp.status != TBL_OK) fail("flush refused");
+    foreach (uc_model[key]) begin
+      if (!uc_model[key].is_static) uc_model.delete(key);
+    end
+    for (int unsigned port = 0; port < NUM_PORTS; port++) port_cfg[port].learn_en = 1'b1;
+    event_log.delete();
+
+    target = rand_below(UC_BUCKETS);
+    while (macs.size() < KEYS) begin
+      logic [47:0] mac;
+      mac = rand_unicast_mac();
+      mac[47:44] = 4'hA;
+      if (uc_bucket0(12'd1, mac) == target && !uc_model.exists({12'd1, mac})) macs.push_back(mac);
+    end
+
+    // One address from every port at once, which the learn queue's port
+    // slots absorb, then the rest with the first address again from the
+    // next port while the first burst is still in the pipeline
+    drops_before = learn_drops;
+    sa_drops_before = sa_drops;
+    driver_no_gaps = 1;
+    foreach (macs[index]) begin
+      if (index == NUM_PORTS) repeat (20) @(posedge clk);
+      frame = base_frame(48'hFFFF_FFFF_FFFF, 12'd1, index % NUM_PORTS);
+      frame.sa = macs[index];
+      frame.len = 64;
+      tx_q[index%NUM_PORTS].push_back(frame);
+      ports.push_back(index % NUM_PORTS);
+    end
+    first_port = ports[0];
+    second_port = (first_port + NUM_PORTS - 1) % NUM_PORTS;
+    frame = base_frame(48'hFFFF_FFFF_FFFF, 12'd1, second_port);
+    frame.sa = macs[0];
+    frame.len = 64;
+    tx_q[second_port].push_back(frame);
+    ports[0] = second_port;
+    wait_idle();
+    driver_no_gaps = 0;
+    repeat (200) @(posedge clk);
+    if (learn_drops != drops_before || sa_drops != sa_drops_before) begin
+      fail($sformatf(
+           "%0d learn and %0d SA requests lost",
+           learn_drops - drops_before,
+           sa_drops - sa_drops_before
+           ));
+    end
+
+    foreach (macs[index]) begin
+      tbl_cmd(TBL_OP_LOOKUP, TBL_UC, 12'd1, macs[index], '0, '0, 0, 0, 0, rsp);
+      if (rsp.status != TBL_OK || rsp.port != PORT_W'(ports[index])) begin
+        fail($sformatf(
+             "address %h not on port %0d: %s port %0d",
+             macs[index],
+             ports[index],
+             rsp.status.name(),
+             rsp.port
+             ));
+      end
+      learned_count = 0;
+      moved_count   = 0;
+      foreach (event_log[event_index]) begin
+        if (event_log[event_index].mac == macs[index]) begin
+          learned_count += (event_log[event_index].kind == EVT_LEARNED);
+          moved_count += (event_log[event_index].kind == EVT_MOVED);
+        end
+      end
+      if (learned_count != 1)
+        fail($sformatf("%0d learned events for %h", learned_count, macs[index]));
+      if (moved_count != (index == 0 ? 1 : 0)) begin
+        fail($sformatf("%0d moved events for %h", moved_count, macs[index]));
+      end
+      if (index == 0 && !event_seen(EVT_MOVED, macs[0], second_port, first_port)) begin
+        fail("the move names the wrong ports");
+      end
+    end
+
+    // A second copy of any address would still be found after one delete
+    foreach (macs[index]) begin
+      tbl_cmd(TBL_OP_DELETE, TBL_UC, 12'd1, macs[index], '0, '0, 0, 0, 0, rsp);
+      if (rsp.status != TBL_OK) fail($sformatf("delete of %h: %s", macs[index], rsp.status.name()));
+      tbl_cmd(TBL_OP_LOOKUP, TBL_UC, 12'd1, macs[index], '0, '0, 0, 0, 0, rsp);
+      if (rsp.status != TBL_NOT_FOUND) fail($sformatf("address %h held twice", macs[index]));
+    end
+    close_test("learn hazards");
+  endtask
+
   // Keys that differ only in their low bits, as a vendor's MAC block or a
   // run of market-data groups does, must fill both tables to capacity
   task automatic test_structured_fill();
@@ -1649,6 +1768,7 @@ module tb_lookup;
     test_learning();
     test_aging();
     test_aging_under_learning();
+    test_learn_hazards();
     test_sa_drop();
     test_tagged_early();
     test_structured_fill();
