@@ -14,6 +14,8 @@ Rows 31 to 34 come from a review of the retimed egress, in which the editor's
 output register takes the place of the crossbar's second register at a line
 port, worked through from the specification, the interface specification and
 the design notes alone. They are not fixed and not yet among the known issues.
+Rows 35 and 36 were open faults of the lookup, now fixed, and their fixes have
+not had a review of their own.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -373,6 +375,27 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        words of a tagged message.
      - top-level case ``ptp_timestamp`` checks the values. The table itself
        is not covered
+   * - 35
+     - The update engine served one learn request at a time, about eight
+       cycles each, so with one new source address every 10 cycles about one
+       request in six was dropped, and a steady stream of them kept aging
+       visits waiting.
+     - medium
+     - Learns run in a four-stage pipeline with the row write forwarded to
+       the learn behind it. Commands, visits and cuckoo walks run between
+       learns. Each copy queues four row writes and serves SA lookups ahead
+       of them. The lossless rate is one new address every three cycles.
+     - unit test ``lookup`` (``learning``, ``aging under learning``). The
+       learn rate is not covered yet.
+   * - 36
+     - The lookup took a frame's port VID, learning bit and speed at its first
+       data word and the buffer manager took speed, cut-through and MTU at the
+       header beat, while the receive MAC took its settings at /S/. A
+       ``COMMIT`` in between gave one frame a mix of old and new settings.
+     - medium
+     - The receive MAC queues the settings of the cycle before /S/ with each
+       header and hands them on with the frame.
+     - not covered yet
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
