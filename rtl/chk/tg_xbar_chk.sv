@@ -5,7 +5,9 @@
 // verilator lint_off SYNCASYNCNET
 module tg_xbar_chk
   import tg_pkg::*;
-(
+#(
+    parameter bit LINE_OUT_REGISTER = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -56,18 +58,23 @@ module tg_xbar_chk
       end
     end
 
-    // Connected stream two stages later
+    // Connected stream two stages later, or one where the egress holds the
+    // second register
+    localparam int unsigned STAGE = (LINE_OUT_REGISTER || e >= NUM_PORTS) ? 1 : 0;
+
     a_valid_follows_connection :
     assert property (@(posedge clk) disable iff (!rst_n)
-        xbar_egress_beat[e].valid == expect_valid_q[1]);
+        xbar_egress_beat[e].valid == expect_valid_q[STAGE]);
     a_beat_follows_connection :
     assert property (@(posedge clk) disable iff (!rst_n)
-        xbar_egress_beat[e].valid |-> xbar_egress_beat[e] == expect_beat_q[1]);
+        xbar_egress_beat[e].valid |-> xbar_egress_beat[e] == expect_beat_q[STAGE]);
   end
 
 endmodule
 
-bind tg_xbar tg_xbar_chk u_xbar_chk (
+bind tg_xbar tg_xbar_chk #(
+    .LINE_OUT_REGISTER(LINE_OUT_REGISTER)
+) u_xbar_chk (
     .clk(clk),
     .rst_n(rst_n),
     .ibm_xbar_beat(ibm_xbar_beat),
