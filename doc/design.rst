@@ -62,7 +62,8 @@ late decision adds, are served from there.
    * - crossbar
      - ``rtl/xbar``
      - one
-     - two register stages
+     - two register stages at the CPU output, one at a line output, whose
+       second is the editor's output register
    * - egress (FIFO, editor, framer)
      - ``rtl/egress``
      - one per port

@@ -322,12 +322,17 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        said to hold the crossbar as it is in ``rtl/``, keeps a second
        register at every output.
      - medium
-     - None yet. Either the line outputs get their second register back and
-       the cycle is found elsewhere, or the departure from the specification
-       is written down with its reason and the new path gets a timing figure.
-       The unit table and the harness description must say what the crossbar
-       holds.
-     - not covered yet
+     - Not fixed. The crossbar keeps both registers only at the CPU output,
+       and this departs from the specification's two stages. With both
+       registers kept at a line output and the editor's register added, the
+       40-byte 25G runt of row 32 left as /S/ then /E/, and without the
+       editor's register the egress path missed the clock by 670 ps in
+       ``make synth``. No cycle has been found on the receive side yet. The
+       path through the group select, the FIFO and the editor's first half is
+       inside the 32-port ``make synth`` figure (61 ps to spare, worst path
+       in the arbiter), with no figure of its own. The unit table now says
+       what the crossbar holds. Listed in the README's known issues.
+     - ``make synth`` (timing only)
    * - 32
      - A 40-byte runt through the bypass at a 25G port pair, bad by its FCS or
        by a code error (both are marked on the end beat). The latency budget

@@ -1401,6 +1401,14 @@ set from cycle ``w + 2``, so a frame whose /S/ is in cycle ``w + 3`` or later
 is received entirely with the new receive settings, and one whose /S/ is in
 cycle ``w + 2`` or earlier entirely with the old ones.
 
+A copy takes its transmit settings in one cycle too. When the strobe of its
+egress that takes its /S/ falls in cycle ``t``, the copy leaves with the
+committed transmit set of cycle ``t - 4`` (trailer mode, PTP correction,
+transmit compensation and speed). So a ``COMMIT`` with write cycle ``w``
+applies to every copy whose /S/ strobe is in cycle ``w + 6`` or later, and to
+none whose /S/ strobe is earlier, whether the copy came through the bypass or
+from the buffer.
+
 Global settings (``FORWARD_CTRL``, ``CPU_PAGE_LIMIT``, ``CUT_WORDS``,
 ``AGING_PERIOD``, ``DEVICE_ID``) are not shadowed and apply to frames whose
 decision, admission or departure comes after the write.
