@@ -62,7 +62,8 @@ late decision adds, are served from there.
    * - crossbar
      - ``rtl/xbar``
      - one
-     - two register stages
+     - two register stages at the CPU output, one at a line output, whose
+       second is the editor's output register
    * - egress (FIFO, editor, framer)
      - ``rtl/egress``
      - one per port
@@ -153,9 +154,13 @@ Each pair of ports shares one copy of the three tables, and the update engine
 keeps one more, the master. In the 32-port build that is 17 copies of about
 1.4 Mbit each. We pay this memory so that every DA lookup has a fixed latency
 with at most one cycle of wait. Every cycle a copy serves one access, in this
-order: a DA lookup of one of its two ports (a held one first), the next row
-write from the update engine, then the oldest SA lookup. An SA lookup not
-served within four cycles is dropped and counted.
+order: a DA lookup of one of its two ports (a held one first), the oldest SA
+lookup, then the oldest row write queued by the update engine. An SA lookup
+not served within four cycles is dropped and counted. SA lookups go ahead of
+row writes because the engine can post a write every other cycle, and SA
+lookups placed behind such writes starved, which lost learn requests. Writes
+can wait, since the engine reserves room in the copy queues before it starts
+a learn.
 
 The master and every copy are the same table store (``tg_table_store``): one
 one-port RAM per way for each of the unicast and multicast tables, one for the
@@ -186,23 +191,76 @@ those 23 bits, one entry in the normal case.
 Update engine
 ~~~~~~~~~~~~~
 
-The update engine is the only writer of the tables. It runs CPU commands,
-learning and aging. It reads the master, writes a whole bucket row to the
-master and queues the same row write, in order, to every copy. A command
-completes only when every copy has applied it. A cuckoo insert moves at most
-eight entries and writes each entry's new place before clearing its old one,
-so every entry can be found in every copy in every cycle.
+The update engine is the only writer of the tables. It reads the master,
+writes a whole bucket row (or one stash entry) to the master, and posts the
+same write to every copy. Each copy queues up to four posted writes and
+applies them in order in cycles without a lookup, so a row changes in one
+cycle in every copy and a frame keeps the result of the one read it made.
 
 Learning requests come from the SA lookups. A miss or a move sends a learn
 request and a hit with its hit bit clear sends a refresh. They are held until
 the frame ends and dropped if the frame is bad, so a bad frame never teaches
-the table anything.
+the table anything. The requests of all ports meet in the learn queue, one
+slot per port and a four-deep FIFO filled round-robin.
 
-The engine takes one job at a time: a table command first, then an aging visit
-that is due, then a learn request. Aging goes ahead of learning because a
-steady stream of new addresses would otherwise hold the sweep off for good.
+Learns run in a four-stage pipeline (``tg_engine_learn``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - key
+     - the request is taken from the learn queue and both bucket hashes are
+       formed
+   * - read
+     - both master rows are read
+   * - match
+     - the key is searched in the rows and the stash, and the change is
+       chosen: update in place, insert into a free slot, nothing, or a walk
+   * - write
+     - the row is written to the master and posted to the copies
+
+A read waits while the write stage holds the master RAMs, which are one-port,
+so learns that change the table go at most one every two cycles. A learn
+that finds nothing to change takes no write slot. At exactly one new address
+every two cycles any jitter in arrival builds a backlog in the learn queue,
+so the rate we promise without loss is one every three cycles.
+
+The request in the match stage read its rows one cycle before the write stage
+wrote its own, so that write is forwarded into its search, row or stash entry
+alike. Two requests on one bucket therefore always see each other, and two
+requests for the same key are applied in queue order (the second finds the
+first one's entry). A read starts only when the copies, the event queue and
+the walk queue have room for every write and event ahead of it, so the stages
+behind it never stall.
+
+A new key whose two rows are full needs a cuckoo walk, which the pipeline does
+not do. The learn leaves the pipeline without writing and waits in a two-entry
+walk queue, and no new learn enters until the walk is done. A later learn of
+the same key that is already in flight sees the same full rows, since the
+pipeline only fills slots, so it follows into the walk queue in order.
+
+Table commands, aging visits and walks run in the slow path
+(``tg_engine_front`` with the walk and sweep modules), one at a time: a
+table command first, then a due aging visit, then a walk. While one of them
+waits or runs, no learn enters the pipeline, and the slow path starts only
+once the learns in flight have reached every copy. A command, visit or walk
+therefore never meets a learn on the same entry, and waits at most a few
+cycles for the pipeline to drain. A walk moves at most eight entries and
+writes each entry's new place before clearing its old one, so every entry can
+be found in every copy in every cycle. A slow-path write waits until no copy
+holds any write, so a command completes only when every copy has applied it.
+
+Learned and moved events of the pipeline wait in an eight-entry retire queue
+until every copy holds their write. Each entry counts the writes posted after
+its own, and the copies report their deepest write queue. Once that depth is
+no more than the count, every copy has applied the write and the event goes to
+the CPU port.
+
 The sweep timer counts the visits that fall due while the engine is busy, up
 to 15, so a long command delays the sweep but does not make it skip a row.
+Learning delays a visit only by the drain of the pipeline.
 
 Buffer manager
 --------------
@@ -552,9 +610,10 @@ long enough.
 The CPU egress is served one frame at a time, and only when the CPU egress FIFO
 has room for the whole frame, so a slow CPU never holds a crossbar input.
 
-The crossbar has two register stages. Each output is connected to one input
-and stream for the length of a transfer and takes only that stream's beats.
-Several outputs on one stream is the multicast fan-out.
+The crossbar has two register stages. The second stage of a line port's
+output is the register at the editor's output (see `Egress`_). Each output is
+connected to one input and stream for the length of a transfer and takes only
+that stream's beats. Several outputs on one stream is the multicast fan-out.
 
 Egress
 ------
@@ -576,6 +635,26 @@ one-step transparent clock and appends the trailer. A frame shortened by
 untagging is padded back to 60 bytes. The framer generates the FCS over what it
 sends, ends the frame with /T/, keeps the average gap at 12 bytes with a
 deficit idle count and starts frames in lane 0 or 8.
+
+The editor works in two stages. The first takes the FIFO's head beat, which
+falls through from the crossbar when the FIFO is empty, and builds the next
+16 bytes of the frame. The word then waits in the editor's output register,
+which also records the lanes that hold correctionField or checksum bytes. On
+the way out of that register the new values are laid over those lanes, and
+the framer runs its CRC and places the FCS in the same cycle. The CRC thus
+starts from a register. Before, the FIFO's fall-through, the byte shifter and
+the CRC with the lane placement were one path of about 2.7 ns behind the
+crossbar's output register.
+
+The editor's output register takes the place of the crossbar's second
+register for a line port. A line port's crossbar output leaves its first stage
+register through the group select unregistered, and the egress FIFO and the
+first half of the editor take it in that cycle. So a word still reaches the
+transmit output register in the same cycle as before. The CPU port's crossbar
+output keeps both registers. A word with patched lanes stays in the output register until its
+new values are ready, and the editor takes the next frame's header only once
+the last word of the current frame has left it, because that word is still
+patched from the current frame's state.
 
 A frame that comes through the bypass launches /S/ at the first strobe at or
 after its ingress SOF cycle plus 12 (10G ingress) or 15 (25G ingress). The arbiter sends a
@@ -658,19 +737,27 @@ both ends. /S/ leaves at cycle 12 at the earliest. The checksum (frame bytes
 40 and 41) is in the fourth word of the wire frame, which is loaded for the
 third strobe after /S/, which comes no sooner than cycle 24, so the word must be
 loaded by cycle 23. The old correctionField (bytes 50 to 57) reaches the
-receive pins by cycle 17 at the latest, and the patched words are ready two
-cycles after it reaches the editor. The data path from the receive pins to
-the editor may therefore take at most four cycles. The egress unit test drives
-exactly that delay at every phase of the transmit pattern.
+receive pins by cycle 17 at the latest and the editor two cycles later, in
+cycle 19 (see `Latency budget`_). The checksum word waits in the editor's
+output register from then on, and the patched values are ready two cycles
+after the editor took the old ones, so the word is loaded in cycle 21. The
+egress unit test keeps a cycle of that margin for itself. It drives bypass
+words into the egress three cycles after the receive pins, one more than the
+design takes, and end beats up to two cycles later still, at every phase of
+the transmit pattern.
 
 At 25G the bypass words come closer to /S/. A 25G strobe pattern never has
 three strobes in a row, so after a lane-8 /S/ in cycle ``t`` the second
 payload word need not be loaded before cycle ``t+2``, nor the third before
 ``t+3``. In
-the ``ptp_timestamp`` case the header reached the editor at cycle 11 or 12,
+the ``ptp_timestamp`` case, run while the editor still sat behind the
+crossbar's second register, the header reached the editor at cycle 11 or 12,
 the old correctionField of a message over Ethernet at 13 to 15 and over UDP at
 16. With the 25G launch at cycle 14 the patched words of a UDP message were one
-cycle late at some strobe phases, so the launch is at cycle 15:
+cycle late at some strobe phases, so the launch is at cycle 15. The editor now
+takes every word one cycle earlier, because its output register took the place
+of that crossbar register, and the cycles below follow from that. The UDP
+checksum is still bound by the three cycles after /S/ of the late sum:
 
 .. list-table::
    :header-rows: 1
@@ -682,9 +769,9 @@ cycle late at some strobe phases, so the launch is at cycle 15:
    * - residence of cycle ``t`` held (from the pipeline or from the time of
        cycle ``t``, the header being there by ``t-2``)
      - ``t+1``
-   * - correctionField over Ethernet (second payload word) ready, needed by
-       ``t+2``
-     - by 17
+   * - correctionField over Ethernet (second payload word) ready, two cycles
+       after the old field, needed by ``t+2``
+     - by 16
    * - UDP checksum (third payload word) ready, two cycles after the old field
        and three after /S/, needed by ``t+3``
      - 18 or 19
@@ -727,44 +814,79 @@ an idle 10G egress. Cycle 0 is the cycle in which /S/ is at the receive pins.
        empty end beat. The CRC verdict travels with that beat, so a bad frame
        is stomped on the wire.
 
-Meanwhile the data words take at most seven cycles from the receive pins to the
-transmit output register, both crossbar stages included, and the 10G egress
-takes them no faster than they arrive. At 25G the words come only 1.65
-cycles apart, and the launch at cycle 15 gives the margin (see `Transparent
-clock`_).
-
-The PTP update sets the lower bound on that data path. The UDP checksum leaves
-in the third word after /S/, 12 cycles later at 10G, and depends on the old
-correctionField, which reaches the receive pins in the fifth word, at cycle 17
-at the latest. So the bypass from receive pins to transmit output register may
-take at most seven cycles, including the two cycles of the late sum described
-under `Transparent clock`_.
+Meanwhile every data word takes four cycles from the receive pins to the
+transmit output register, and the 10G egress takes them no faster than they
+arrive. At 25G the words come only 1.65 cycles apart, and the launch at cycle
+15 gives the margin (see `Transparent clock`_).
 
 Latency budget
 --------------
 
+The budget below is counted from the RTL for the binding case, a 10G Sync over
+UDP/IPv4 with /S/ in lane 8 at both ends, with the trailer and the correction
+on. Cycle 0 is the cycle in which /S/ is at the receive pins. A word that is
+loaded in cycle ``n`` is written into the transmit output register at the end
+of that cycle, so a strobe in cycle ``n+1`` or later can take it.
+
 .. list-table::
    :header-rows: 1
+   :widths: 14 86
 
-   * - step
-     - done by cycle (10G, /S/ in lane 8)
-   * - first word registered, key parsed, hash formed
-     - 6
-   * - bucket read and match, with one cycle of wait for the paired port
-     - 8
-   * - fast-path grant
-     - 9
-   * - grant reaches the egress framer
-     - 10
-   * - /S/ in the transmit output register
-     - 11
-   * - /S/ leaves, first strobe at or after cycle 12
-     - 16
+   * - cycle
+     - step
+   * - 4 or 5
+     - frame bytes 0 to 15 at the receive pins
+   * - 6
+     - first word registered by the receive MAC, key parsed, hashes formed
+   * - 8
+     - bucket read and match, with one cycle of wait for the paired port
+   * - 9
+     - fast-path grant
+   * - 10
+     - launch notice reaches the framer
+   * - 11
+     - /S/ loaded, in lane 8 with the preamble
+   * - 12 to 16
+     - /S/ leaves at the first strobe at or after cycle 12
+   * - 17
+     - frame bytes 48 to 63, with the old correctionField, at the receive pins
+       at the latest
+   * - 18
+     - that word leaves the receive MAC's output queue and the bypass passes
+       it straight on
+   * - 19
+     - crossbar first stage. The egress FIFO is empty, so the word falls
+       through and the editor takes it and the old values. The word with the
+       checksum (bytes 32 to 47) enters the editor's output register.
+   * - 20
+     - old values held, late sum over the residence of the departure cycle
+   * - 21
+     - new correctionField and checksum ready. The checksum word is patched on
+       its way out and loaded.
+   * - 23
+     - last cycle in which the checksum word may be loaded, since the third
+       strobe after /S/ comes no sooner than cycle 24
+
+Ordinary words follow the same steps as the word of cycle 17. A word at the
+pins in cycle ``p`` is taken by the editor in ``p+2`` and loaded from its
+output register in ``p+3``. The end beat leaves the receive MAC one cycle
+later than other words, with the FCS verdict, so an end beat whose /T/
+reaches the pins in cycle 21 is loaded in cycle 25. For a 64-byte frame that
+word holds the FCS and must be loaded by cycle 27. The checksum word and the
+end word thus have two cycles of margin, and the egress unit test uses one of
+them (see `Transparent clock`_).
 
 10G strobes are four or five cycles apart, so /S/ must be ready by cycle 12 to
 leave by cycle 16. At 25G strobes are one or two cycles apart, and the launch
 at cycle 15 leaves by cycle 16. The 25G launch waits until cycle 15, not 14,
 for the transparent clock (see `Transparent clock`_).
+
+The editor's output register replaces the crossbar's second register instead
+of adding a cycle, because some words have no cycle to spare. With the register
+added behind both crossbar registers, ``latency_sweep`` and ``ptp_timestamp``
+still passed, but in ``fault_priority`` a 40-byte runt with a bad FCS at a
+25G egress left as /S/ followed at once by /E/, since its first data word
+missed the strobe after /S/.
 
 Example: a multicast frame to idle and busy egresses
 ----------------------------------------------------
@@ -867,19 +989,28 @@ the arbiter, the crossbar and the four egress FIFOs, all as they are in
 stream and the forwarding result from free inputs, and a sink per egress, which
 drains the egress FIFO the way the editor and framer do. The source writes a
 4-bit sequence number into the low data bits of every beat of a frame, so that
-the checks at the crossbar outputs can tell each copy's frame. The arbiter
-harness ``dv/formal/tg_formal_arb_top.sv`` holds the arbiter alone, with free
-requests, releases and egress state, which is small enough for proofs without
-a depth limit.
+the checks at the crossbar outputs can tell each copy's frame. The harness's
+crossbar keeps its second register at every output, where the switch has it in
+each line port's editor, so a beat reaches a harness FIFO one cycle later than
+it reaches the switch's. The arbiter harness ``dv/formal/tg_formal_arb_top.sv``
+holds the arbiter alone, with free requests, releases and egress state, which
+is small enough for proofs without a depth limit.
 
 Each property is written twice. The harness form is a set of immediate
 assertions with the ghost state it needs, because the proof flow reads no
 temporal operator. The concurrent form sits in a checker in ``rtl/chk``,
-listed in ``rtl/tg_chk.f``, and runs wherever that list is read. Today these
-are lint and the unit tests of the buffer manager and the framer, as the
-top-level testbench reads no checker. In simulation a frame is told apart by
-the free-running stamp in its header beat instead of a sequence number in its
-data.
+listed in ``rtl/tg_chk.f``, and runs wherever that list is read: lint, the
+unit tests of the buffer manager and the framer, and every top-level case of
+the 4, 8 and 32-port builds, four-state runs included. A case fails when any
+assertion fires. In simulation a frame is told apart by the free-running stamp
+in its header beat instead of a sequence number in its data.
+
+The transfer checker keeps the newest 1,024 headers of each ingress, dropped
+frames included, because no bound of the design limits how many frames arrive
+while a copy waits (a copy to the CPU waits for as long as the CPU does not
+read). A copy that leaves after its frame has been pushed out is not found and
+fails ``a_header_known``, so a ring that is too short shows up as a false
+failure.
 
 .. list-table::
    :header-rows: 1
@@ -892,7 +1023,10 @@ data.
    * - every page returns to the free list exactly once and none leaks
      - ``pages_*`` (``tg_formal_pages``, bound in each buffer manager)
      - bounded, depth 26
-     - ``tg_page_life_chk``
+     - ``tg_page_life_chk`` (``a_page_pop_free``, ``a_page_push_a_owned``,
+       ``a_page_push_b_owned``, ``a_page_push_once``,
+       ``a_page_push_not_popped``, ``a_page_counted``,
+       ``a_page_none_leak``)
    * - no egress takes two sources in a cycle
      - ``exclusive_*`` (``tg_formal_exclusive``, bound in the arbiter)
      - proved, arbiter alone
@@ -907,11 +1041,12 @@ data.
    * - order holds per ingress, egress and class
      - ``order_per_class``
      - bounded, depth 24
-     - ``tg_transfer_chk`` (``a_order_per_class``)
+     - ``tg_transfer_chk`` (``a_order_per_class``) at the egress and
+       ``tg_ibm_chk`` (``a_order``) at each copy's start
    * - a cut-through frame never underruns its egress
      - ``underrun_cut_through``
      - bounded, depth 22, which holds fast-path copies only
-     - ``tg_underrun_chk``
+     - ``tg_underrun_chk`` (``a_frame_never_underruns``)
    * - a queue head is granted within the bound of rounds in the interface
        specification
      - ``round_*`` (``tg_formal_rounds``, bound in the arbiter)

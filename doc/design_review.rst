@@ -10,6 +10,12 @@ cases, and row 16 replaces the fix of row 8. Rows 18 to 30 come from a review
 of the one-step correction at 25G and of the launch rule it changed, worked
 through from the specification and the design notes alone. Rows 24 to 30 are
 not fixed in the design yet, and each is also in the README's known issues.
+Rows 31 to 34 come from a review of the retimed egress, in which the editor's
+output register takes the place of the crossbar's second register at a line
+port, worked through from the specification, the interface specification and
+the design notes alone. They are not fixed and not yet among the known issues.
+Rows 35 and 36 were open faults of the lookup, now fixed, and their fixes have
+not had a review of their own.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -204,7 +210,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - medium
      - None yet. Starting them in lane 0 needs the sum for the departure
        cycle one cycle earlier. Listed as a known issue.
-     - not covered yet
+     - top-level case ``ptp_sync_rate`` (fails, known issue)
    * - 21
      - With the 25G launch at cycle 14, the old correctionField of a 25G UDP
        message reaches the editor at cycle 16 and the checksum word is a cycle
@@ -243,7 +249,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - None yet. Keeping a stream for the bypass units, or a wider stream
        number, would fix it. The exception is not yet stated in the interface
        specification.
-     - not covered yet
+     - top-level case ``fastpath_streams_busy`` (fails, known issue)
    * - 25
      - The interface calls an egress idle when nothing is queued, connected or
        in its FIFO when the decision appears, while the design also needs its
@@ -254,7 +260,9 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - high
      - None yet. The rule must be restated at the pins, from the previous
        /T/ and the decision cycle of each speed.
-     - not covered yet
+     - top-level case ``idle_egress_edge`` (the new SOF from 24 cycles before
+       to 24 after the previous /T/ at both speeds, with the fast path
+       required once that /T/ has left)
    * - 26
      - At 10G with a deficit of 7, a frame whose /T/ is in lanes 13 to 15 of
        the word taken at the strobe before the launch strobe leaves a gap
@@ -263,7 +271,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - medium
      - None yet. The launch rule must either count such an egress as busy or
        state the slip.
-     - not covered yet
+     - top-level case ``launch_deficit_10g`` (the design queues the copy)
    * - 27
      - A fast-path copy whose bad FCS is known before its /S/ (a 64-byte bad
        frame at 25G has its verdict by cycle 11 and leaves at 15 or 16) reads
@@ -271,8 +279,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - medium
      - None yet. The interface must say that a copy granted on the fast
        path, or whose read has started, always leaves, stomped if bad.
-     - top-level cases ``bad_fcs_stomp`` and ``bad_fcs_late_copies`` check
-       the stomp, not yet at every phase
+     - top-level cases ``bad_fcs_stomp`` and ``bad_fcs_late_copies``, and
+       ``bad_fcs_fast_phases`` at every strobe phase
    * - 28
      - The 25G bypass budget for the UDP checksum and the tagged
        correctionField has no slack at some strobe phases, and the worst phase
@@ -287,7 +295,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        fixed before /S/, while the interface takes settings at departure.
      - low
      - None yet. The boundary cycle must be fixed in the interface.
-     - top-level case ``tx_commit_stored`` (fails, known issue)
+     - top-level cases ``tx_commit_stored`` and ``tx_commit_boundary`` (both
+       fail, known issues)
    * - 30
      - The requirement that all copies of a multicast frame to idle egresses
        leave in one cycle is narrowed in the interface to egresses of one
@@ -298,7 +307,100 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        stored first and the strobe patterns have free phase. The reason and
        the exceptions must be written once.
      - top-level cases ``multicast_split`` and ``multicast_idle_busy`` (one
-       speed only)
+       speed), and ``multicast_mixed_speed`` (groups over both speeds with
+       the ingress and a busy egress in them)
+   * - 31
+     - The specification lists two pipeline stages for the crossbar. At the
+       32 line outputs the crossbar now has one, and the register counted as
+       its second is the editor's output register, which also holds words for
+       the editor (the 10G checksum word waits in it until its patched values
+       are ready). The one cycle from the crossbar's first register to that
+       register holds the group select across the 33 x 33 array, the write
+       port and fall-through of the egress FIFO and the first half of the
+       editor, and the design notes give no timing for it. The unit table
+       still gives the crossbar two register stages, and the proof harness,
+       said to hold the crossbar as it is in ``rtl/``, keeps a second
+       register at every output.
+     - medium
+     - Not fixed. The crossbar keeps both registers only at the CPU output,
+       and this departs from the specification's two stages. With both
+       registers kept at a line output and the editor's register added, the
+       40-byte 25G runt of row 32 left as /S/ then /E/, and without the
+       editor's register the egress path missed the clock by 670 ps in
+       ``make synth``. No cycle has been found on the receive side yet. The
+       path through the group select, the FIFO and the editor's first half is
+       inside the 32-port ``make synth`` figure (61 ps to spare, worst path
+       in the arbiter), with no figure of its own. The unit table now says
+       what the crossbar holds. Listed in the README's known issues.
+     - ``make synth`` (timing only)
+   * - 32
+     - A 40-byte runt through the bypass at a 25G port pair, bad by its FCS or
+       by a code error (both are marked on the end beat). The latency budget
+       records that this frame left as /S/ followed by /E/ when one more
+       cycle was added, so at that strobe phase its first data word is now
+       loaded in the last cycle before the strobe after /S/ at best. The 25G
+       figures of the design notes (header at the editor in cycle 10 or 11,
+       /S/ at 15 or 16) would leave that word at least one cycle, so the
+       runt's path is later than the budget shows, and neither the word nor
+       its cycles are in the budget.
+     - medium
+     - None yet. The runt's cycles must be derived in the latency budget and
+       its worst strobe phase must be in the tests.
+     - top-level case ``fault_priority``, as the design notes describe it.
+       They do not say whether it runs at every 25G strobe phase
+   * - 33
+     - The latency budget says that a word at the receive pins in cycle ``p``
+       is taken by the editor in ``p+2`` and loaded in ``p+3``. The 10G
+       checksum word is at the pins in cycle 12 or 13, so by that rule it is
+       in the editor's output register from 15 or 16, while the budget and
+       the 10G example put it there in 19, when the next word arrives. The
+       editor cannot load a full word before it has seen the next beat,
+       because an empty end beat makes the last four bytes the FCS, as the
+       64-byte end word shows. The rule therefore holds only for a word whose
+       next beat is in, and the first data words, which leave the holding
+       FIFO after the grant, have no cycles in the budget. If the header
+       enters the crossbar in cycle 10, the first 10G data word is loaded in
+       14 at the earliest, which leaves one cycle against the strobe at 16
+       that can follow a /S/ at 12.
+     - low
+     - None yet. The budget must state the rule with the next beat and list
+       the first data words.
+     - not covered yet
+   * - 34
+     - The 25G table gives the correctionField of a message over Ethernet as
+       ready by cycle 16. With /S/ at 16 the old field is in by ``t-2``, so
+       the pipeline result is used and the patched words leave from ``t+1``,
+       cycle 17. For a tagged message the field (bytes 26 to 33) also takes
+       the third payload word, and the old value is whole only with the third
+       data beat. Both cases still meet their strobes with one cycle to spare
+       (ready in 16 and due by 17 with /S/ at 15, ready in 17 and due by 18
+       with /S/ at 16).
+     - low
+     - None yet. The table must give cycle 17 for /S/ at 16 and name both
+       words of a tagged message.
+     - top-level case ``ptp_timestamp`` checks the values. The table itself
+       is not covered
+   * - 35
+     - The update engine served one learn request at a time, about eight
+       cycles each, so with one new source address every 10 cycles about one
+       request in six was dropped, and a steady stream of them kept aging
+       visits waiting.
+     - medium
+     - Learns run in a four-stage pipeline with the row write forwarded to
+       the learn behind it. Commands, visits and cuckoo walks run between
+       learns. Each copy queues four row writes and serves SA lookups ahead
+       of them. The lossless rate is one new address every three cycles.
+     - unit test ``lookup`` (``learning``, ``aging under learning``). The
+       learn rate is not covered yet.
+   * - 36
+     - The lookup took a frame's port VID, learning bit and speed at its first
+       data word and the buffer manager took speed, cut-through and MTU at the
+       header beat, while the receive MAC took its settings at /S/. A
+       ``COMMIT`` in between gave one frame a mix of old and new settings.
+     - medium
+     - The receive MAC queues the settings of the cycle before /S/ with each
+       header and hands them on with the frame.
+     - not covered yet
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
@@ -314,3 +416,21 @@ the same departure cycle for multicast copies to idle egresses of one speed
 outside rows 24 to 26, the prefill values of row 23 against the read rate left
 beside a saturated bypass, and the deficit idle count staying within 0 to 7
 with an average gap of 12 bytes.
+
+The review of the retimed egress recomputed, and found to hold, the 10G
+binding case at every pair of receive and transmit phases (old correctionField
+at the editor in cycle 18 or 19, new correctionField and checksum ready in 20
+or 21, the checksum word due by cycle 23 to 27, a margin of 2 to 7 cycles),
+the end word of a 64-byte frame at 10G (end beat loaded by cycle 25, due by 27
+or later, so a bad frame is stomped) and at 25G (loaded by cycle 17 with the
+25G figures of the design notes, due by 20 or later),
+the 25G UDP checksum (ready and due at ``t+3`` when the strobes fall at ``t``,
+``t+1``, ``t+3`` and ``t+4``, so row 28 still has no slack there, while its
+tagged correctionField now has one cycle), the room margin of the egress FIFO
+(8 words against a round trip of at most six cycles, which the move can only
+shorten, because beats now reach the FIFO a cycle earlier) with its 455 and
+462-word sums, the common departure cycle of fast-path multicast copies, and the
+agreement of the two documents on ``L``, the latency bound, the prefill cap,
+the lanes and the wait of a stored copy for its old correctionField. The
+documents do not say where the first four words of a stored PTP frame wait
+while the framer holds its /S/ back, so that wait was not worked through.

@@ -5,13 +5,18 @@ import math
 from . import ethernet as eth
 from . import registers as reg
 from . import timebase as tb
-from .learning import Learning
+from .learning import EVENT_LEARNED, Event, Learning
 
 IDLE_MARGIN = 8
+# A fast-path copy's egress is idle from this many cycles after the strobe that took its /T/,
+# counted from the next strobe when /T/ is in TAIL_LANE or above
+IDLE_AFTER_TAIL = 2
+TAIL_LANE = 13
 NEAR_REQUEST = 5
 PAGES = 64
 PAGE_BYTES = 256
 HEADER_BYTES = 16
+TX_SETTINGS_LEAD = 4
 
 
 def pages(length):
@@ -93,20 +98,22 @@ class Copy:
         return eth.stomp(body) if self.stomp else eth.with_fcs(body)
 
     def take_tx_settings(self, departure):
-        """The egress takes a committed set when its next frame departs."""
+        """The copy leaves with the committed set as it stands TX_SETTINGS_LEAD cycles before
+        the strobe that takes its /S/. A COMMIT counts from the first cycle of its write
+        response, the cycle in which the model sees it."""
         if not getattr(self, "tx_history", None):
             return
         if not hasattr(self, "tx_at_sof"):
-            self.tx_at_sof = (self.trailer, self.ptp, self.tx_comp)
-        self.trailer, self.ptp, self.tx_comp = self.tx_at_sof
+            self.tx_at_sof = (self.trailer, self.ptp, self.tx_comp, self.egress_speed)
+        self.trailer, self.ptp, self.tx_comp, self.egress_speed = self.tx_at_sof
         for cycle, settings in getattr(self, "tx_history", ()):
-            if self.sof_cycle < cycle < departure:
-                self.trailer, self.ptp, self.tx_comp = (settings.trailer, settings.ptp,
-                                                        settings.tx_comp)
+            if self.sof_cycle < cycle <= departure - TX_SETTINGS_LEAD:
+                self.trailer, self.ptp, self.tx_comp, self.egress_speed = (
+                    settings.trailer, settings.ptp, settings.tx_comp, settings.speed)
 
     def uses_time(self):
         """True when any setting the copy may leave with needs the time of day."""
-        trailer, ptp, _ = getattr(self, "tx_at_sof", (self.trailer, self.ptp, 0))
+        trailer, ptp = getattr(self, "tx_at_sof", (self.trailer, self.ptp))[:2]
         later = [settings for cycle, settings in getattr(self, "tx_history", ())
                  if cycle > self.sof_cycle]
         return (bool(trailer) or (bool(ptp) and self.ptp_ok)
@@ -129,10 +136,14 @@ class CpuCopy:
 
 
 class Switch:
-    def __init__(self, num_ports, tx_phase=None):
+    def __init__(self, num_ports, tx_phase=None, rx_phase=None):
         self.num_ports = num_ports
         self.cpu = num_ports
         self.tx_phase = tx_phase or {port: 0 for port in range(num_ports)}
+        self.rx_phase = rx_phase or {port: 0 for port in range(num_ports)}
+        # A replay that knows each write's cycle applies the receive half of a COMMIT itself,
+        # a cycle after the transmit half
+        self.defer_receive_commit = False
         # Event messages to the CPU, kept across block resets
         self.events = []
         self.reset()
@@ -144,6 +155,10 @@ class Switch:
         self.staging = {address: 0 for address in reg.STAGING}
         self.shadow = {port: dict(reg.PORT_RESET) for port in ports}
         self.active = {port: PortSettings() for port in ports}
+        # Receive side of the committed set, which a COMMIT reaches one cycle after the
+        # transmit side
+        self.received = {port: PortSettings() for port in ports}
+        self.pending_receive = None
         self.learning = Learning(self.events)
         self.learning.set_period(self.globals[reg.AGING_PERIOD])
         self.now = 0
@@ -152,6 +167,9 @@ class Switch:
         self.vlans = {1: (everyone, (1 << self.num_ports) - 1)}
         self.egress_free = {port: -10**9 for port in ports}
         self.egress_last_request = {port: -10**9 for port in ports}
+        # First decision cycle that finds the egress idle when its last copy took the fast
+        # path and so left on a known cycle, None otherwise
+        self.egress_idle_from = {port: None for port in ports}
         self.queued_until = {}
         self.held = {port: [] for port in ports}
         self.multicast_head = {port: -10**9 for port in ports}
@@ -194,6 +212,9 @@ class Switch:
             for port, values in self.shadow.items():
                 self.active[port] = PortSettings(values)
                 self.tx_history[port].append((self.now, self.active[port]))
+            self.pending_receive = {port: dict(values) for port, values in self.shadow.items()}
+            if not self.defer_receive_commit:
+                self.commit_receive()
         elif address == reg.TBL_CMD:
             self.table_command(data & 0xF, (data >> 4) & 3, (data >> 8) & 1)
         elif reg.PORT_BASE <= address < reg.PORT_BASE + (self.num_ports + 1) * reg.PORT_STRIDE:
@@ -205,6 +226,14 @@ class Switch:
                 self.shadow[port][offset] = value
                 if offset == reg.PORT_CTRL:
                     self.active[port].values[offset] = self.shadow[port][offset]
+
+    def commit_receive(self):
+        """The receive side takes the set of the last COMMIT."""
+        if self.pending_receive is None:
+            return
+        for port, values in self.pending_receive.items():
+            self.received[port] = PortSettings(values)
+        self.pending_receive = None
 
     def expected_read(self, address):
         """(value, mask of the bits the specification fixes, response)."""
@@ -275,7 +304,7 @@ class Switch:
     def forward(self, ingress, frame):
         """Port map, untag map, CPU reason, VID and class of a frame from an Ethernet port."""
         parsed = eth.Parsed(frame)
-        settings = self.active[ingress]
+        settings = self.received[ingress]
         vid = parsed.vid if parsed.tagged and parsed.vid else settings.vid
         members, untag = self.vlans.get(vid, (0, 0))
         cpu_bit = 1 << self.cpu
@@ -365,7 +394,7 @@ class Switch:
 
     def verdict(self, ingress, frame, code_error):
         """RX verdict and the bytes the egress sees before its own FCS."""
-        mtu = self.active[ingress].mtu
+        mtu = self.received[ingress].mtu
         oversize = len(frame) > mtu
         if oversize:
             body, orig_fcs = frame[:mtu - 4], frame[mtu - 4:mtu]
@@ -392,7 +421,7 @@ class Switch:
     def receive(self, record, sof, lane8, eof):
         ingress = record["port"]
         frame = bytes.fromhex(record["data"])
-        settings = self.active[ingress]
+        settings = self.received[ingress]
         self.now = sof
         decision = self.forward(ingress, frame)
         error, body, orig_fcs = self.verdict(ingress, frame, record["code_error"])
@@ -406,8 +435,14 @@ class Switch:
         # Only a good frame of a VLAN member teaches, once it has ended
         learn = (settings.values[reg.PORT_CFG] >> 5) & 1
         if learn and error is None and not parsed.sa[0] & 1 and any(parsed.sa):
-            self.learning.learn((decision["vid"], parsed.sa), ingress, eof,
-                                record.get("learn_lossy", False))
+            if record.get("learn_race"):
+                # A CPU insert of the same entry meets this learn and either may go first,
+                # so the case judges the entry and only a learned event may be seen
+                self.events.append(Event(EVENT_LEARNED, decision["vid"], parsed.sa, ingress,
+                                         ingress, eof, must=False))
+            else:
+                self.learning.learn((decision["vid"], parsed.sa), ingress, eof,
+                                    record.get("learn_lossy", False))
 
         # Admission reserves an MTU-sized frame; while stored frames may still fill the
         # buffer, the model cannot tell whether this one is admitted
@@ -421,6 +456,8 @@ class Switch:
         if in_speed == tb.SPEED_10G:
             early_map = self.early_map(ingress, frame, decision)
         ptp_ok = eth.ptp_correctable(frame)
+        decided = tb.strobe_after(sof, tb.DECISION_VALID[in_speed], in_speed,
+                                  self.rx_phase.get(ingress, 0)) + tb.DECISION_DELAY
 
         for egress in range(self.num_ports):
             in_final = (final_map >> egress) & 1
@@ -437,7 +474,11 @@ class Switch:
                         must=record.get("must", True), ptp_ok=ptp_ok, ingress_mtu=settings.mtu,
                         untagged=len(edited) < len(body), tx_history=self.tx_history[egress])
             queue_key = (ingress, egress, decision["mc_class"])
-            idle = (self.egress_free[egress] + IDLE_MARGIN <= sof
+            if self.egress_idle_from[egress] is not None:
+                tail_gone = decided >= self.egress_idle_from[egress]
+            else:
+                tail_gone = self.egress_free[egress] + IDLE_MARGIN <= sof
+            idle = (tail_gone
                     and self.egress_last_request[egress] + NEAR_REQUEST <= sof
                     and self.queued_until.get(queue_key, -10**9) + IDLE_MARGIN <= sof)
             fast = settings.cut and out.speed == in_speed and idle and in_early
@@ -464,6 +505,7 @@ class Switch:
                 if copy.store_after is not None:
                     # A stored copy of a bad frame is dropped, never sent
                     self.egress_free[egress] = max(self.egress_free[egress], sof)
+                    self.egress_idle_from[egress] = None
                     continue
                 if not fast:
                     copy.must = False
@@ -478,6 +520,10 @@ class Switch:
             wire = 8 + sent + 4 + 12 + (16 if out.trailer else 0)
             duration = math.ceil(wire / tb.bytes_per_cycle(out.speed))
             self.egress_free[egress] = start + duration + (0 if fast else 16)
+            self.egress_idle_from[egress] = None
+            if fast:
+                self.egress_idle_from[egress] = self.idle_after(egress, copy.fixed_cycle, edited,
+                                                                copy.untagged, out)
             copy.model_end = start + duration
             last_departure = max(last_departure, start + duration)
             self.egress_last_request[egress] = sof
@@ -494,6 +540,20 @@ class Switch:
                                     must=record.get("cpu_must", True))
         return result
 
+    def idle_after(self, egress, start, edited, untagged, out):
+        """First decision cycle after a fast-path copy whose /S/ leaves in lane 8 at start."""
+        extra = {1: 16, 2: 12}.get(out.trailer, 0)
+        body = len(edited)
+        if untagged:
+            body = max(body, eth.MIN_BODY - extra)
+        length = body + extra + 4
+        phase = self.tx_phase.get(egress, 0)
+        # /S/ and the preamble fill lanes 8 to 15, so /T/ follows 16 + length lanes on
+        tail = tb.strobe_after(start, (16 + length) // 16, out.speed, phase)
+        if (16 + length) % 16 >= TAIL_LANE:
+            tail = tb.strobe_after(tail, 1, out.speed, phase)
+        return tail + IDLE_AFTER_TAIL
+
     # Frames from the CPU
     def inject(self, record, accept):
         body = bytes.fromhex(record["body"])
@@ -509,9 +569,11 @@ class Switch:
                         tx_comp=out.tx_comp, egress_speed=out.speed,
                         ingress_speed=tb.SPEED_25G, rx_comp=0, sof_cycle=accept,
                         sof_lane8=False, device_id=self.device_id,
-                        must=record.get("must", True), ptp_ok=eth.ptp_correctable(body))
+                        must=record.get("must", True), ptp_ok=eth.ptp_correctable(body),
+                        tx_history=self.tx_history[egress])
             copy.store_after = accept
             self.egress_free[egress] = max(self.egress_free[egress], accept) + 400
+            self.egress_idle_from[egress] = None
             self.egress_last_request[egress] = accept
             result["copies"].append(copy)
         return result
