@@ -1162,6 +1162,11 @@ design as it is.
    * - editor and framer
      - Replaced by the sink above, which takes one word a strobe and no
        header or trailer bytes.
+   * - crossbar
+     - Keeps its second register at every output (``LINE_OUT_REGISTER`` at
+       its default), where the switch has it as the editor's output register.
+       A beat reaches a harness FIFO one cycle later than the switch's, and
+       the sink takes it from the FIFO without the editor's register.
    * - frame data
      - Only the 4 low data bits of a word are kept, in the sequence number,
        and every other data bit is written as zero. The RAM models in
@@ -1268,9 +1273,9 @@ Results
 ^^^^^^^
 
 These are the results of the last run of ``make formal`` on this tree. It took
-4 minutes 10 seconds of wall time, six tasks at a time, on the shared 8-core
-machine with a load of about 12, and its largest process used 0.7 GB. The
-time of each task includes the preparation of its model.
+4 minutes 7 seconds of wall time, six tasks at a time, on the shared 8-core
+machine with a load of about 8, and its largest process used 0.7 GB. The time
+of each task includes the preparation of its model.
 
 .. list-table::
    :header-rows: 1
@@ -1281,43 +1286,43 @@ time of each task includes the preparation of its model.
      - time (s)
    * - ``exclusive``
      - proved (PDR, arbiter alone)
-     - 13
+     - 16
    * - ``round``
      - proved (induction, arbiter alone)
-     - 8
+     - 10
    * - ``round_egress``
      - failed at step 29, listed as a known issue
-     - 52
+     - 66
    * - ``pages``
      - bounded to depth 26, no failure
-     - 60
+     - 64
    * - ``env``
      - bounded to depth 26, no failure
-     - 79
+     - 64
    * - ``whole``
      - bounded to depth 22, no failure
-     - 176
+     - 179
    * - ``whole_stored``
      - bounded to depth 32, no failure
-     - 207
+     - 214
    * - ``order``
      - bounded to depth 24, no failure
-     - 235
+     - 228
    * - ``underrun``
      - bounded to depth 22, no failure
-     - 215
+     - 218
    * - ``reach_stored``
      - reached at step 24
-     - 35
+     - 29
    * - ``reach_stored_end``
      - reached at step 30
-     - 49
+     - 40
    * - ``reach_second``
      - reached at step 21
-     - 44
+     - 34
    * - ``reach_cut_end``
      - reached at step 15
-     - 40
+     - 29
    * - ``reach_quiet``
      - reached at step 23
-     - 34
+     - 26
