@@ -27,8 +27,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # 10 um clear for their escape
 export MACRO_PLACE_HALO = 10 10
 
-# Vias may land inside M4 pins, which the macros' pins are; without this the
-# router left twice as many faults at the register file pins
+# Vias may land inside M4 pins, which the macros' pins are. With the macros
+# where the macro placer put them this halved the router's faults at the
+# register-file pins; with the hand placement below it made no difference on
+# the CPU port.
 export VIA_IN_PIN_MIN_LAYER = M4
 export VIA_IN_PIN_MAX_LAYER = M5
 
@@ -49,4 +51,11 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 ifeq ($(DESIGN_NAME),tg_time_base)
 export CORE_UTILIZATION = 15
+endif
+
+# Units whose RAMs are all register files place them by hand, in columns with
+# the pins facing in, which needs a larger die
+ifneq ($(filter $(DESIGN_NAME),tg_egress tg_cpu_port),)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_place.tcl
+export CORE_UTILIZATION = 30
 endif
