@@ -52,9 +52,12 @@ package tg_pkg;
   localparam int unsigned FRAME_WORDS_MAX = (MTU_MAX + 15) / 16 + 1;
   localparam int unsigned WORD_CNT_W = $clog2(FRAME_WORDS_MAX + 1);
 
-  // Crossbar streams per ingress
+  // Crossbar streams per ingress. The last stream number is kept for the
+  // bypass, so a fast-path grant never waits for a read to end.
   localparam int unsigned STREAMS = 4;
   localparam int unsigned STREAM_W = 2;
+  localparam int unsigned READ_STREAMS = STREAMS - 1;
+  localparam logic [STREAM_W-1:0] BYPASS_STREAM = STREAM_W'(STREAMS - 1);
 
   // Read budget of an ingress, in units of 2.5 Gb/s
   localparam int unsigned RATE_W = 4;

@@ -24,7 +24,6 @@ module tg_arb_request
     // What each ingress may take now, [ingress][egress]
     output logic [NUM_XPORTS-1:0] uc_allow[NUM_XPORTS],
     output logic [NUM_XPORTS-1:0] mc_allow[NUM_XPORTS],
-    output logic [NUM_XPORTS-1:0] fast_stream_ok,
 
     // Registered requests, [ingress][egress]
     output logic [NUM_XPORTS-1:0] req_uc_q[NUM_XPORTS],
@@ -58,7 +57,7 @@ module tg_arb_request
 
   // Budget per ingress, with the reserved rate set aside for other copies.
   // The reserved stream is held only once the reserved copy fits the budget,
-  // so until then the fast path and CPU copies may still take it.
+  // so until then CPU copies may still take it.
   always_comb begin
     for (int i = 0; i < NUM_XPORTS; i++) begin
       logic [RATE_W:0] rate_held;
@@ -77,8 +76,6 @@ module tg_arb_request
       reserve_ok[i] = reserve_fits[i] && ingress_one_free[i];
     end
   end
-
-  assign fast_stream_ok = other_stream_ok;
 
   // Allowed copies per ingress and egress
   always_comb begin

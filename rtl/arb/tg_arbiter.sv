@@ -3,9 +3,10 @@
 // iteration), each in its own register stage. Each ingress watches one of
 // its copies in turn and reserves its next stream and budget for it once it
 // has waited long.
-// The fast path decides in the cycle of its request and wins any egress or
-// ingress the accept stage wants in that cycle. Releases only clear the busy
-// registers, and grants, launches and connections leave from registers.
+// The fast path decides in the cycle of its request on the stream kept for
+// the bypass, and wins any egress or ingress the accept stage wants in that
+// cycle. Releases only clear the busy registers, and grants, launches and
+// connections leave from registers.
 module tg_arbiter
   import tg_pkg::*;
 (
@@ -55,11 +56,11 @@ module tg_arbiter
   logic [NUM_XPORTS-1:0] ingress_one_free;
   logic [NUM_XPORTS-1:0] ingress_two_free;
   logic [STREAM_W-1:0] ingress_stream_pick[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] fast_stream_ok;
 
   // Request stage
   logic [NUM_XPORTS-1:0] uc_allow[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] mc_allow[NUM_XPORTS];
-  logic [NUM_XPORTS-1:0] fast_stream_ok;
   logic [NUM_XPORTS-1:0] req_uc_q[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] req_mc_q[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] reserve_valid_q;
@@ -89,6 +90,7 @@ module tg_arbiter
   // Commit
   logic [NUM_XPORTS-1:0] commit_valid;
   logic [NUM_XPORTS-1:0] commit_map[NUM_XPORTS];
+  logic [STREAM_W-1:0] commit_stream[NUM_XPORTS];
   logic [PORT_W-1:0] egress_commit_src[NUM_XPORTS];
   logic [STREAM_W-1:0] egress_commit_stream[NUM_XPORTS];
 
@@ -102,13 +104,13 @@ module tg_arbiter
     end
   end
 
-  // Free streams per ingress
+  // Free read streams per ingress
   always_comb begin
     for (int i = 0; i < NUM_XPORTS; i++) begin
       int unsigned free_count;
       free_count = 0;
       ingress_stream_pick[i] = '0;
-      for (int s = STREAMS - 1; s >= 0; s--) begin
+      for (int s = READ_STREAMS - 1; s >= 0; s--) begin
         if (!stream_busy_q[i][s]) begin
           ingress_stream_pick[i] = STREAM_W'(s);
           free_count = free_count + 1;
@@ -116,6 +118,7 @@ module tg_arbiter
       end
       ingress_one_free[i] = free_count >= 1;
       ingress_two_free[i] = free_count >= 2;
+      fast_stream_ok[i]   = !stream_busy_q[i][BYPASS_STREAM];
     end
   end
 
@@ -152,7 +155,6 @@ module tg_arbiter
       .ingress_rate_q(ingress_rate_q),
       .uc_allow(uc_allow),
       .mc_allow(mc_allow),
-      .fast_stream_ok(fast_stream_ok),
       .req_uc_q(req_uc_q),
       .req_mc_q(req_mc_q),
       .reserve_valid_q(reserve_valid_q),
@@ -223,7 +225,8 @@ module tg_arbiter
   // Commit per ingress, fast path first
   always_comb begin
     for (int i = 0; i < NUM_XPORTS; i++) begin
-      commit_valid[i] = fast_grant[i] || accept_valid[i];
+      commit_valid[i]  = fast_grant[i] || accept_valid[i];
+      commit_stream[i] = fast_grant[i] ? BYPASS_STREAM : ingress_stream_pick[i];
       if (fast_grant[i]) begin
         commit_map[i] = fast_grant_map[i];
       end else if (accept_valid[i]) begin
@@ -248,6 +251,9 @@ module tg_arbiter
           egress_commit_src[e] = egress_commit_src[e] | PORT_W'(i);
           egress_commit_stream[e] = egress_commit_stream[e] | ingress_stream_pick[i];
         end
+      end
+      if (fast_taken[e]) begin
+        egress_commit_stream[e] = BYPASS_STREAM;
       end
     end
   end
@@ -299,7 +305,11 @@ module tg_arbiter
       for (int s = 0; s < STREAMS; s++) begin
         stream_release[s] = ibm_arb_release[i].valid &&
             (ibm_arb_release[i].stream == STREAM_W'(s)) && stream_busy_q[i][s];
-        stream_take[s] = commit_valid[i] && (ingress_stream_pick[i] == STREAM_W'(s));
+        if (s == int'(BYPASS_STREAM)) begin
+          stream_take[s] = fast_grant[i];
+        end else begin
+          stream_take[s] = accept_valid[i] && (ingress_stream_pick[i] == STREAM_W'(s));
+        end
         if (stream_release[s]) begin
           release_rate = stream_rate_q[i][s];
         end
@@ -363,7 +373,7 @@ module tg_arbiter
         arb_ibm_grant[i].valid <= commit_valid[i];
         arb_ibm_grant[i].fast <= fast_grant[i];
         arb_ibm_grant[i].mc <= fast_grant[i] ? ibm_arb_fast_req[i].mc_class : accept_mc[i];
-        arb_ibm_grant[i].stream <= ingress_stream_pick[i];
+        arb_ibm_grant[i].stream <= commit_stream[i];
         arb_ibm_grant[i].port_map <= commit_map[i];
         arb_egress_launch[i] <= fast_launch[i];
       end

@@ -254,6 +254,9 @@ module tg_arbiter_chk
     a_stream_free_at_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_ibm_grant[i].valid |-> !shadow_busy_q[i][arb_ibm_grant[i].stream]);
+    a_bypass_stream_fast_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_ibm_grant[i].valid |-> arb_ibm_grant[i].fast == (arb_ibm_grant[i].stream == BYPASS_STREAM));
     a_stream_state_matches :
     assert property (@(posedge clk) disable iff (!rst_n)
         stream_busy_q[i] == (shadow_busy_q[i] | stream_take[i]));

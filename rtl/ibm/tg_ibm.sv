@@ -1,8 +1,9 @@
 // Ingress buffer manager of one port (or of the CPU port when PORT equals
 // NUM_PORTS). Every admitted frame is written into the port's own paged
 // buffer and queued on VOQs or the multicast queue once its forwarding result
-// is final. Copies to idle egresses leave at once through the bypass. Up to
-// four streams share the crossbar input, and the bypass always goes first.
+// is final. Copies to idle egresses leave at once through the bypass. Three
+// read streams and the bypass share the crossbar input, and the bypass always
+// goes first.
 module tg_ibm
   import tg_pkg::*;
   import tg_ibm_pkg::*;
@@ -101,7 +102,6 @@ module tg_ibm
   logic bypass_decide;
   logic [NUM_XPORTS-1:0] bypass_stomp;
   logic bypass_active;
-  logic [STREAM_W-1:0] bypass_stream;
   logic bypass_out_valid;
   tg_xin_t bypass_out;
 
@@ -192,7 +192,8 @@ module tg_ibm
   // Two bypass units take alternate frames. At 25G the final result of a
   // 64-byte frame comes after its last beat, so the next header can arrive
   // while the previous frame still waits for its grant or drains its holding
-  // FIFO. The frame that drains is done before the next one can be granted.
+  // FIFO. The frame that drains is done before the next one can be granted,
+  // so both units send on the one stream number kept for the bypass.
   localparam int unsigned BYPASSES = 2;
 
   logic rx_header_beat;
@@ -200,7 +201,6 @@ module tg_ibm
   logic bypass_target;
   logic [BYPASSES-1:0] unit_collecting;
   logic [BYPASSES-1:0] unit_active;
-  logic [STREAM_W-1:0] unit_stream[BYPASSES];
   logic [BYPASSES-1:0] unit_out_valid;
   tg_xin_t unit_out[BYPASSES];
 
@@ -232,12 +232,10 @@ module tg_ibm
         .bypass_abandon(bypass_abandon && selected),
         .bypass_meta(bypass_meta),
         .fast_grant_valid(arb_ibm_grant.valid && arb_ibm_grant.fast),
-        .fast_grant_stream(arb_ibm_grant.stream),
         .bypass_decide(bypass_decide && selected),
         .bypass_stomp(bypass_stomp),
         .bypass_collecting(unit_collecting[unit]),
         .bypass_active(unit_active[unit]),
-        .bypass_stream(unit_stream[unit]),
         .bypass_out_valid(unit_out_valid[unit]),
         .bypass_out(unit_out[unit])
     );
@@ -245,7 +243,6 @@ module tg_ibm
 
   assign bypass_collecting = unit_collecting[bypass_select_q];
   assign bypass_active = |unit_active;
-  assign bypass_stream = unit_active[1] ? unit_stream[1] : unit_stream[0];
   assign bypass_out_valid = |unit_out_valid;
   assign bypass_out = unit_out_valid[1] ? unit_out[1] : unit_out[0];
 
@@ -311,7 +308,6 @@ module tg_ibm
       .bypass_out_valid(bypass_out_valid),
       .bypass_out(bypass_out),
       .bypass_active(bypass_active),
-      .bypass_stream(bypass_stream),
       .egress_room_map(egress_room_map),
       .ibm_xbar_beat(ibm_xbar_beat),
       .ibm_arb_release(ibm_arb_release),

@@ -19,7 +19,6 @@ module tg_ibm_bypass
     input logic bypass_abandon,
     input tg_meta_t bypass_meta,
     input logic fast_grant_valid,
-    input logic [STREAM_W-1:0] fast_grant_stream,
 
     // Final decision
     input logic bypass_decide,
@@ -27,7 +26,6 @@ module tg_ibm_bypass
 
     output logic bypass_collecting,
     output logic bypass_active,
-    output logic [STREAM_W-1:0] bypass_stream,
 
     output logic bypass_out_valid,
     output tg_xin_t bypass_out
@@ -43,7 +41,6 @@ module tg_ibm_bypass
   localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
 
   tg_bypass_state_e state_q;
-  logic [STREAM_W-1:0] stream_q;
   tg_meta_t meta_q;
   logic decided_q;
   logic [NUM_XPORTS-1:0] stomp_q;
@@ -79,7 +76,7 @@ module tg_ibm_bypass
   always_comb begin
     bypass_out = '0;
     bypass_out.valid = bypass_out_valid;
-    bypass_out.stream = stream_q;
+    bypass_out.stream = BYPASS_STREAM;
     bypass_out.meta = meta_q;
     bypass_out.beat = source_beat;
     if (source_beat.eop) begin
@@ -114,13 +111,11 @@ module tg_ibm_bypass
   assign bypass_collecting = (state_q == BYPASS_COLLECT) && !overflow_q &&
       (hold_count < HOLD_COUNT_W'(HOLD_DEPTH - 1));
   assign bypass_active = (state_q == BYPASS_ACTIVE);
-  assign bypass_stream = stream_q;
 
   // Bypass state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= BYPASS_IDLE;
-      stream_q <= '0;
       meta_q <= '0;
       decided_q <= 1'b0;
       stomp_q <= '0;
@@ -146,8 +141,7 @@ module tg_ibm_bypass
         end
         BYPASS_WAIT_GRANT: begin
           if (fast_grant_valid) begin
-            state_q  <= BYPASS_ACTIVE;
-            stream_q <= fast_grant_stream;
+            state_q <= BYPASS_ACTIVE;
           end else begin
             state_q <= BYPASS_IDLE;
           end

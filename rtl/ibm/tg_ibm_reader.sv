@@ -32,7 +32,6 @@ module tg_ibm_reader
     input logic bypass_out_valid,
     input tg_xin_t bypass_out,
     input logic bypass_active,
-    input logic [STREAM_W-1:0] bypass_stream,
 
     input logic [NUM_XPORTS-1:0] egress_room_map,
     output tg_xin_t ibm_xbar_beat,
@@ -48,15 +47,26 @@ module tg_ibm_reader
 
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
 
-  logic [STREAMS-1:0] stream_active_q;
-  logic [STREAMS-1:0] stream_empty_q;
-  logic [STREAMS-1:0] stream_issued_last_q;
-  logic [STREAMS-1:0] stream_cpu_q;
-  logic [PAGE_W-1:0] stream_frame_q[STREAMS];
-  logic [NUM_XPORTS-1:0] stream_map_q[STREAMS];
-  tg_meta_t stream_meta_q[STREAMS];
-  logic [WORD_CNT_W-1:0] stream_word_q[STREAMS];
-  logic [PAGE_W-1:0] stream_page_q[STREAMS];
+  // Read stream numbers wrap below the bypass stream
+  function automatic logic [STREAM_W-1:0] stream_after(input logic [STREAM_W-1:0] stream,
+                                                       input int unsigned step);
+    int unsigned sum;
+    sum = int'(stream) + step;
+    if (sum >= READ_STREAMS) begin
+      sum = sum - READ_STREAMS;
+    end
+    return STREAM_W'(sum);
+  endfunction
+
+  logic [READ_STREAMS-1:0] stream_active_q;
+  logic [READ_STREAMS-1:0] stream_empty_q;
+  logic [READ_STREAMS-1:0] stream_issued_last_q;
+  logic [READ_STREAMS-1:0] stream_cpu_q;
+  logic [PAGE_W-1:0] stream_frame_q[READ_STREAMS];
+  logic [NUM_XPORTS-1:0] stream_map_q[READ_STREAMS];
+  tg_meta_t stream_meta_q[READ_STREAMS];
+  logic [WORD_CNT_W-1:0] stream_word_q[READ_STREAMS];
+  logic [PAGE_W-1:0] stream_page_q[READ_STREAMS];
   logic [STREAM_W-1:0] issue_rr_q;
   logic [STREAM_W-1:0] out_rr_q;
 
@@ -71,14 +81,14 @@ module tg_ibm_reader
   logic [STREAM_W-1:0] issue_stream_q;
   tg_beat_t issue_beat_q;
 
-  logic [STREAMS-1:0] fifo_push;
-  logic [STREAMS-1:0] fifo_pop;
-  tg_beat_t fifo_head[STREAMS];
-  logic [PREFETCH_COUNT_W-1:0] fifo_count[STREAMS];
-  logic [STREAMS-1:0] fifo_empty;
+  logic [READ_STREAMS-1:0] fifo_push;
+  logic [READ_STREAMS-1:0] fifo_pop;
+  tg_beat_t fifo_head[READ_STREAMS];
+  logic [PREFETCH_COUNT_W-1:0] fifo_count[READ_STREAMS];
+  logic [READ_STREAMS-1:0] fifo_empty;
   // The issue credit keeps the prefetch FIFOs from filling up
   // verilator lint_off UNUSEDSIGNAL
-  logic [STREAMS-1:0] fifo_full;
+  logic [READ_STREAMS-1:0] fifo_full;
   // verilator lint_on UNUSEDSIGNAL
   tg_beat_t fifo_push_beat;
 
@@ -87,7 +97,7 @@ module tg_ibm_reader
     fifo_push_beat.data = read_data;
   end
 
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_prefetch
+  for (genvar stream = 0; stream < READ_STREAMS; stream++) begin : g_prefetch
     assign fifo_push[stream] = issue_valid_q && (issue_stream_q == STREAM_W'(stream));
 
     tg_ibm_fifo #(
@@ -108,7 +118,7 @@ module tg_ibm_reader
   end
 
   // Read issue
-  logic [STREAMS-1:0] issue_ready;
+  logic [READ_STREAMS-1:0] issue_ready;
   logic issue_any;
   logic [STREAM_W-1:0] issue_pick;
   logic [PAGE_W-1:0] issue_frame;
@@ -123,7 +133,7 @@ module tg_ibm_reader
   // The issue test reads only the word count of each stream's frame
   // verilator lint_off UNUSEDSIGNAL
   always_comb begin
-    for (int stream = 0; stream < STREAMS; stream++) begin
+    for (int stream = 0; stream < READ_STREAMS; stream++) begin
       tg_ibm_frame_state_t state;
       logic [WORD_CNT_W-1:0] word;
       logic [PREFETCH_COUNT_W:0] used;
@@ -142,9 +152,9 @@ module tg_ibm_reader
   assign issue_any = issue_ready != '0;
   always_comb begin
     issue_pick = issue_rr_q;
-    for (int step = STREAMS - 1; step >= 0; step--) begin
+    for (int step = READ_STREAMS - 1; step >= 0; step--) begin
       logic [STREAM_W-1:0] candidate;
-      candidate = issue_rr_q + STREAM_W'(step);
+      candidate = stream_after(issue_rr_q, step);
       if (issue_ready[candidate]) begin
         issue_pick = candidate;
       end
@@ -179,16 +189,16 @@ module tg_ibm_reader
   assign read_word  = issue_word;
 
   // Crossbar input
-  logic [STREAMS-1:0] out_ready;
+  logic [READ_STREAMS-1:0] out_ready;
   logic out_any;
   logic [STREAM_W-1:0] out_pick;
   logic out_last;
-  logic [STREAMS-1:0] empty_pending;
+  logic [READ_STREAMS-1:0] empty_pending;
   logic empty_release;
   logic [STREAM_W-1:0] empty_pick;
 
   always_comb begin
-    for (int stream = 0; stream < STREAMS; stream++) begin
+    for (int stream = 0; stream < READ_STREAMS; stream++) begin
       out_ready[stream] = stream_active_q[stream] && !fifo_empty[stream] &&
           ((stream_map_q[stream] & ~egress_room_map) == '0);
     end
@@ -196,17 +206,17 @@ module tg_ibm_reader
 
   // Streams to the CPU reserve no read rate, so they take what the others
   // leave. The prefill rule counts on this.
-  logic [STREAMS-1:0] out_port_ready;
-  logic [STREAMS-1:0] out_candidates;
+  logic [READ_STREAMS-1:0] out_port_ready;
+  logic [READ_STREAMS-1:0] out_candidates;
 
   assign out_port_ready = out_ready & ~stream_cpu_q;
   assign out_candidates = (out_port_ready != '0) ? out_port_ready : out_ready;
   assign out_any = !bypass_out_valid && (out_ready != '0);
   always_comb begin
     out_pick = out_rr_q;
-    for (int step = STREAMS - 1; step >= 0; step--) begin
+    for (int step = READ_STREAMS - 1; step >= 0; step--) begin
       logic [STREAM_W-1:0] candidate;
-      candidate = out_rr_q + STREAM_W'(step);
+      candidate = stream_after(out_rr_q, step);
       if (out_candidates[candidate]) begin
         out_pick = candidate;
       end
@@ -224,7 +234,7 @@ module tg_ibm_reader
   assign empty_pending = stream_active_q & stream_empty_q;
   always_comb begin
     empty_pick = '0;
-    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
+    for (int stream = READ_STREAMS - 1; stream >= 0; stream--) begin
       if (empty_pending[stream]) begin
         empty_pick = STREAM_W'(stream);
       end
@@ -240,7 +250,7 @@ module tg_ibm_reader
       ibm_xbar_beat = bypass_out;
       if (bypass_out.beat.eop) begin
         ibm_arb_release.valid  = 1'b1;
-        ibm_arb_release.stream = bypass_stream;
+        ibm_arb_release.stream = BYPASS_STREAM;
       end
     end else if (out_any) begin
       ibm_xbar_beat.valid  = 1'b1;
@@ -261,14 +271,8 @@ module tg_ibm_reader
   assign stream_end_event.valid = out_last;
   assign stream_end_event.frame = stream_frame_q[out_pick];
 
-  logic [STREAMS-1:0] bypass_busy;
-  always_comb begin
-    bypass_busy = '0;
-    if (bypass_active) begin
-      bypass_busy[bypass_stream] = 1'b1;
-    end
-  end
-  assign stream_free = (stream_active_q | bypass_busy) != '1;
+  // The bypass stream frees when the draining frame ends
+  assign stream_free = !bypass_active;
 
   // Prefill of a read stream. The egress launches the copy once it holds this
   // many words or the end. A frame of the ingress MTU then cannot underrun at
@@ -309,7 +313,7 @@ module tg_ibm_reader
       stream_empty_q <= '0;
       stream_issued_last_q <= '0;
       stream_cpu_q <= '0;
-      for (int stream = 0; stream < STREAMS; stream++) begin
+      for (int stream = 0; stream < READ_STREAMS; stream++) begin
         stream_frame_q[stream] <= '0;
         stream_map_q[stream]   <= '0;
         stream_meta_q[stream]  <= '0;
@@ -330,7 +334,7 @@ module tg_ibm_reader
       if (issue_any) begin
         issue_stream_q <= issue_pick;
         issue_beat_q <= issue_beat;
-        issue_rr_q <= issue_pick + STREAM_W'(1);
+        issue_rr_q <= stream_after(issue_pick, 1);
         stream_word_q[issue_pick] <= issue_word + WORD_CNT_W'(1);
         stream_page_q[issue_pick] <= issue_page;
         if (issue_beat.eop) begin
@@ -339,7 +343,7 @@ module tg_ibm_reader
       end
 
       if (out_any) begin
-        out_rr_q <= out_pick + STREAM_W'(1);
+        out_rr_q <= stream_after(out_pick, 1);
         if (out_last) begin
           stream_active_q[out_pick] <= 1'b0;
         end

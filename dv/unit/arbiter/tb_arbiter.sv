@@ -94,7 +94,6 @@ module tb_arbiter;
   bit h_fast_map[HIST][N];
   bit h_uc[HIST][N][N];
   bit h_mc[HIST][N][N];
-  bit fast_needs_two[N];
   int h_room[HIST];
   int h_cpu_words[HIST][N];
   bit exp_fast_valid[HIST][N];
@@ -151,10 +150,22 @@ module tb_arbiter;
   string max_head_pair;
   bit waiting_at_release[N];
 
+  // Read streams only; the bypass has its own stream
   function automatic int stream_free_count(int i);
     int count = 0;
-    for (int s = 0; s < STREAMS; s++) if (!m_stream_busy[i][s]) count++;
+    for (int s = 0; s < READ_STREAMS; s++) if (!m_stream_busy[i][s]) count++;
     return count;
+  endfunction
+
+  function automatic bit bypass_free(int i);
+    return !m_stream_busy[i][BYPASS_STREAM];
+  endfunction
+
+  // The buffer manager asks only while its bypass stream is free, but the
+  // arbiter must refuse the odd request that comes while it is not
+  function automatic bit fast_chance(int i);
+    if ($urandom_range(999, 0) >= p_fast) return 1'b0;
+    return bypass_free(i) || $urandom_range(9, 0) == 0;
   endfunction
 
   function automatic int ingress_rate(int i);
@@ -191,6 +202,8 @@ module tb_arbiter;
       if (g.port_map == '0) fail($sformatf("empty grant to %0d", i));
       if (h_stream_busy[a][i][g.stream])
         fail($sformatf("ingress %0d stream %0d busy", i, g.stream));
+      if (g.fast != (g.stream == BYPASS_STREAM))
+        fail($sformatf("ingress %0d grant on stream %0d, fast %0d", i, g.stream, g.fast));
       count = 0;
       speed_fast = 0;
       speed_slow = 0;
@@ -353,7 +366,6 @@ module tb_arbiter;
       other_fast = other_stream && rate_held + RATE_25G <= READ_BUDGET;
       other_slow = other_stream && rate_held + RATE_10G <= READ_BUDGET;
       reserve_ok = reserve_fits && one_free;
-      fast_needs_two[i] = reserve_fits;
 
       if (dut.watch_valid_q[i] != w_valid[i] || dut.reserve_valid_q[i] != r_valid[i] ||
           (w_valid[i] && (!dut.reserve_map_q[i][r_egress[i]] || dut.reserve_mc_q[i] != r_mc[i])))
@@ -524,7 +536,7 @@ module tb_arbiter;
           end
         end
       end
-      if (!contention && $urandom_range(999, 0) < p_fast && stream_free_count(i) > 0) begin
+      if (!contention && fast_chance(i)) begin
         fast_next[i].valid = 1'b1;
         fast_next[i].mc_class = $urandom_range(1, 0);
         fast_next[i].sof_cycle = $urandom_range(255, 0);
@@ -604,7 +616,7 @@ module tb_arbiter;
       end
       // A normal grant standing for a cycle keeps the fast path off
       exp_taken[c][e] = count == 1 && egress_idle_map[e] && seen_enable[e] && !m_egress_busy[e] &&
-          !any_req[(cyc+HIST-3)%HIST][e] && stream_free_count(src) > (fast_needs_two[src] ? 1 : 0);
+          !any_req[(cyc+HIST-3)%HIST][e] && bypass_free(src);
       exp_launch_src[c][e] = src;
       exp_launch_sof[c][e] = (src >= 0) ? int'(ibm_arb_fast_req[src].sof_cycle) : 0;
     end
@@ -701,11 +713,13 @@ module tb_arbiter;
       bit busy;
       step();
       busy = 1'b0;
-      for (int i = 0; i < n_ports; i++) if (stream_free_count(i) != STREAMS) busy = 1'b1;
+      for (int i = 0; i < n_ports; i++)
+      if (stream_free_count(i) != READ_STREAMS || !bypass_free(i)) busy = 1'b1;
       if (!busy && k > 8) break;
     end
     for (int i = 0; i < n_ports; i++) begin
-      if (stream_free_count(i) != STREAMS) fail($sformatf("ingress %0d streams not drained", i));
+      if (stream_free_count(i) != READ_STREAMS || !bypass_free(i))
+        fail($sformatf("ingress %0d streams not drained", i));
     end
   endtask
 
@@ -849,7 +863,7 @@ module tb_arbiter;
   end
 
   function automatic int busy_streams(int i);
-    return STREAMS - stream_free_count(i);
+    return READ_STREAMS - stream_free_count(i);
   endfunction
 
   task automatic run_cycles(int count);
@@ -941,24 +955,39 @@ module tb_arbiter;
     if (granted(3, 6, 1'b1) && !arb_ibm_grant[3].port_map[5]) hits++;
     if (!arb_ibm_grant[4].valid) hits++;
     if (hits != 3) fail($sformatf("fast path directed cases: %0d of 3 as expected", hits));
-    idle_block[7]  = 1'b0;
+    idle_block[7] = 1'b0;
     enable_want[9] = 1'b1;
 
-    // No free stream
-    for (int s = 0; s < STREAMS; s++) begin
-      fast_next[12].valid = 1'b1;
-      fast_next[12].port_map = '0;
-      fast_next[12].port_map[13+s] = 1'b1;
-      step();
-    end
+    // Bypass stream busy: the next fast request of that ingress is refused
+    fast_next[12].valid = 1'b1;
+    fast_next[12].port_map = '0;
+    fast_next[12].port_map[13] = 1'b1;
     step();
+    step();
+    if (!granted(12, 13, 1'b1)) fail("fast grant on a free bypass stream missing");
     fast_next[12].valid = 1'b1;
     fast_next[12].port_map = '0;
     fast_next[12].port_map[20] = 1'b1;
     step();
     step();
-    if (arb_ibm_grant[12].valid) fail("fast grant with every stream busy");
-    if (busy_streams(12) != STREAMS) fail("fast grants did not fill the streams");
+    if (arb_ibm_grant[12].valid) fail("fast grant while the bypass stream is busy");
+
+    // Every read stream busy: the fast path still has its own stream
+    speed_want[15] = 1'b0;
+    speed_want[16] = 1'b0;
+    speed_want[17] = 1'b0;
+    speed_want[14] = 1'b0;
+    speed_want[18] = 1'b0;
+    run_cycles(3);
+    for (int e = 15; e <= 17; e++) pend_uc[14][e] = 1'b1;
+    run_cycles(12);
+    if (busy_streams(14) != READ_STREAMS) fail("normal grants did not fill the read streams");
+    fast_next[14].valid = 1'b1;
+    fast_next[14].port_map = '0;
+    fast_next[14].port_map[18] = 1'b1;
+    step();
+    step();
+    if (!granted(14, 18, 1'b1)) fail("fast grant refused with every read stream busy");
     end_test("fast_single");
   endtask
 
@@ -1182,39 +1211,48 @@ module tb_arbiter;
   // of the fast path and of the ingress's other heads
   task automatic test_reserve_stream();
     int first_after;
+    int fast_during;
     begin_test("reserve_stream");
     quiet_settings();
     speed_want = '1;
+    for (int e = 5; e <= 9; e++) speed_want[e] = 1'b0;
+    speed_want[20] = 1'b0;
+    speed_want[21] = 1'b0;
+    cpu_words[0] = 40;
     len_min = RESERVE_AGE + 120;
     len_max = RESERVE_AGE + 120;
+    run_cycles(3);
 
-    // Four fast-path streams fill ingress 0, ending 30 cycles apart
-    for (int s = 0; s < STREAMS; s++) begin
-      fast_next[0].valid = 1'b1;
-      fast_next[0].port_map = '0;
-      fast_next[0].port_map[20+s] = 1'b1;
-      run_cycles(30);
-    end
-    if (busy_streams(0) != STREAMS) fail("fast grants did not fill ingress 0");
+    // Two 10G reads and a CPU read fill ingress 0, ending 30 cycles apart
+    pend_uc[0][20] = 1'b1;
+    run_cycles(30);
+    pend_uc[0][21] = 1'b1;
+    run_cycles(30);
+    pend_uc[0][CPU_PORT] = 1'b1;
+    run_cycles(30);
+    if (busy_streams(0) != READ_STREAMS) fail("normal grants did not fill ingress 0");
 
-    // The head is refused, watched and reserved, then others and fast
-    // requests queue up
+    // The head is refused, watched and reserved, then others queue up. Fast
+    // requests keep coming and must go through on the bypass stream.
     pend_uc[0][5] = 1'b1;
     pend_since_uc[0][5] = cyc;
     run_cycles(RESERVE_AGE + 4);
     if (!r_valid[0] || r_egress[0] != 5 || r_mc[0]) fail("refused head to egress 5 not reserved");
     for (int e = 6; e <= 9; e++) pend_uc[0][e] = 1'b1;
     first_after = -1;
+    fast_during = 0;
     for (int k = 0; k < 400 && first_after < 0; k++) begin
       fast_next[0].valid = 1'b1;
       fast_next[0].port_map = '0;
       fast_next[0].port_map[24+k%4] = 1'b1;
       step();
-      if (arb_ibm_grant[0].valid) first_after = arb_ibm_grant[0].port_map[5] ? 1 : 0;
+      if (arb_ibm_grant[0].valid && arb_ibm_grant[0].fast) fast_during++;
+      if (arb_ibm_grant[0].valid && !arb_ibm_grant[0].fast)
+        first_after = arb_ibm_grant[0].port_map[5] ? 1 : 0;
     end
     if (first_after != 1)
       fail("the first stream freed at ingress 0 did not go to the reserved head");
-    if (arb_ibm_grant[0].fast) fail("reserved head granted on the fast path");
+    if (fast_during == 0) fail("no fast grant while the read streams were busy");
     end_test("reserve_stream");
   endtask
 

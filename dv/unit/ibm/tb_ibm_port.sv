@@ -154,6 +154,7 @@ module tb_ibm_port #(
   int count_drop_cpu_limit;
   int count_drop_disabled;
   int count_decision_stomp;
+  int count_bypass_held;
 
   function automatic int max_int(input int first, input int second);
     return first > second ? first : second;
@@ -701,9 +702,19 @@ module tb_ibm_port #(
       end
     end
 
-    // Arbiter: answer a fast request, otherwise maybe grant a head
+    // A first result that the bypass cannot take because the other unit
+    // still holds the bypass stream
+    if (u_dut.u_writer.fwd_first && u_dut.u_writer.bypass_collecting && !u_dut.stream_free) begin
+      count_bypass_held++;
+    end
+
+    // Arbiter: answer a fast request on the bypass stream, otherwise maybe
+    // grant a head on a read stream
+    if (ibm_arb_fast_req.valid) begin
+      check(!stream_busy[BYPASS_STREAM], "fast request while the bypass stream is busy");
+    end
     free_stream = -1;
-    for (int index = STREAMS - 1; index >= 0; index--) begin
+    for (int index = READ_STREAMS - 1; index >= 0; index--) begin
       if (!stream_busy[index]) begin
         free_stream = index;
       end
@@ -716,18 +727,18 @@ module tb_ibm_port #(
           subset[port] = 1'b1;
         end
       end
-      if (subset != '0 && free_stream >= 0 && !fast_refuse && !in_reset) begin
+      if (subset != '0 && !stream_busy[BYPASS_STREAM] && !fast_refuse && !in_reset) begin
         grant_next.valid = 1'b1;
         grant_next.fast = 1'b1;
-        grant_next.stream = STREAM_W'(free_stream);
+        grant_next.stream = BYPASS_STREAM;
         grant_next.port_map = subset;
         decision_frame.launched = subset;
         decision_frame.launch_cycle = cycle + 1;
-        stream_busy[free_stream] = 1'b1;
-        stream_bypass[free_stream] = 1'b1;
-        stream_rate[free_stream] = 0;
-        stream_grant_cycle[free_stream] = cycle + 1;
-        stream_map[free_stream] = subset;
+        stream_busy[BYPASS_STREAM] = 1'b1;
+        stream_bypass[BYPASS_STREAM] = 1'b1;
+        stream_rate[BYPASS_STREAM] = 0;
+        stream_grant_cycle[BYPASS_STREAM] = cycle + 1;
+        stream_map[BYPASS_STREAM] = subset;
         egress_busy |= subset;
       end
     end else if (free_stream >= 0 && !in_reset && chance(percent_grant)) begin
@@ -1285,6 +1296,7 @@ module tb_ibm_port #(
       phase_random("resets_10g", 1'b0, 1'b1, 300, 1'b1, 20);
       phase_random("resets_congested_25g", 1'b1, 1'b1, 300, 1'b1, 5);
     end
+    $display("ibm: first results that found the bypass stream held: %0d", count_bypass_held);
     done = 1'b1;
   end
 
