@@ -296,10 +296,14 @@ the framing above and checks each frame:
 A frame counts one reason only, the first of code error, oversize, runt and
 FCS that applies. A /S/ inside a frame ends that frame with a code error and
 starts a new one. A bad frame is never sent from the buffer after its end.
-Copies that are already on the wire when the verdict comes are stomped (see
-`Transmit`_), and every other copy is dropped. A copy granted on the fast path
-counts as on the wire even when the verdict comes before its /S/, so it leaves
-whole and stomped.
+A copy that has started when the verdict comes always leaves, whole and
+stomped (see `Transmit`_), and every other copy is dropped. A copy has started
+once it is granted on the fast path, even when the verdict comes before its
+/S/, and once its read from the buffer is granted. The grant of a read is not
+seen at the pins, so a cut-through copy read from the buffer whose /S/ has not
+left when the frame ends may either leave stomped or be dropped. A stored copy
+is read only after its frame has ended good, so it is never stomped for an
+error of its own frame.
 
 Transmit
 ~~~~~~~~
@@ -379,13 +383,10 @@ message to correct.
    * - latency, /S/ in to /S/ taken by the egress PCS model
      - at most 16 cycles (49.6 ns)
 
-The latency bound holds for every 10G to 10G and 25G to 25G pair whose egress
-is idle when the forwarding decision appears and has no other frame granted in
-that cycle, for frames of 64 to 9,216 bytes, with the trailer and PTP
-correction on. An egress is idle when it has nothing queued, connected or in
-its FIFO. The ingress also needs a free crossbar stream that is not held for
-one of its queued copies (see `Service bound`_). All copies of a multicast frame to idle egresses of one speed leave
-in the same cycle, which follows from the strobe alignment above.
+The latency bound holds for every copy granted on the fast path (see `Fast
+path`_), which covers every 10G to 10G and 25G to 25G pair whose egress is idle
+in the frame's decision cycle, for frames of 64 to 9,216 bytes, with the
+trailer and PTP correction on.
 
 A 10G ingress feeding a 25G egress is always stored first. A 25G ingress can
 cut through to a 10G egress.
@@ -429,6 +430,80 @@ A copy of a frame shorter than ``P`` words therefore leaves once it is whole in
 the FIFO. How soon the ``P`` words arrive depends on the other traffic of the
 ingress, which is why the departure cycle is not fixed. A buffered copy must
 never underrun its egress.
+
+Fast path
+~~~~~~~~~
+
+A frame's copies are decided in its decision cycle ``D``. Each copy whose
+egress is idle in that cycle is granted on the fast path and leaves at its
+launch cycle. The other copies are read from the buffer. With ``V1`` and
+``V3`` the first and third cycles after cycle 0 in which the ingress's receive
+valid is high, ``D`` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ingress
+     - decision cycle ``D``
+     - range
+   * - 10G
+     - ``V1 + 3``, one cycle later when the lookup waits for the other port of
+       its pair
+     - 7 to 9
+   * - 25G
+     - ``V3 + 3``
+     - 7 or 8
+
+Ports ``2k`` and ``2k + 1`` share a table copy, which takes the first-word
+lookup of one of them a cycle. When both ports have ``V1`` in the same cycle,
+port ``2k + 1`` waits a cycle. A lookup that has waited goes first, so port
+``2k`` waits when its ``V1`` falls in the cycle after a ``V1`` of port
+``2k + 1`` that waited. At 25G the wait does not change ``D``.
+
+A copy to egress ``e`` is granted on the fast path in cycle ``D`` exactly when
+all of these hold:
+
+* ``e`` is in the frame's map (at a 10G ingress the early map, see
+  `Forwarding`_), is not the CPU port and runs at the ingress speed;
+* the ingress is in cut-through mode, and both ports are enabled and out of
+  soft reset;
+* no frame of another ingress has ``e`` in its map with the same decision
+  cycle and passes the other conditions (then neither copy takes the fast
+  path);
+* ``e`` is idle: every copy sent to ``e`` from a frame decided before ``D`` has
+  had its /T/ taken by cycle ``D - 2``. The cycle that counts is that of the
+  strobe that takes the word holding /T/ when /T/ is in lanes 0 to 12, and the
+  next strobe of ``e`` after it when /T/ is in lanes 13 to 15. A copy that is
+  still waiting in the buffer of another ingress is treated under `Requests
+  that meet`_. Any other copy decided before ``D`` and not yet gone keeps ``e``
+  busy.
+
+For example, a 10G frame with ``V1 = 4`` has ``D = 7``. If the egress took the
+previous frame's /T/ in lane 5 at its strobe in cycle 3, the egress is idle
+and the copy leaves at the first strobe at or after cycle 12. Had that /T/
+been in lane 14, the next strobe (cycle 7 or 8) would count, and the copy would
+be read from the buffer instead.
+
+All fast-path copies of a frame are granted in the same cycle and launched by
+the same rule, so copies to idle egresses of one speed leave in one cycle,
+because the strobes of one speed are aligned. Across speeds no such cycle
+exists. A copy to an egress of the other speed never takes the fast path (10G
+to 25G is stored first, 25G to 10G is read from the buffer), and the 10G and
+25G strobe patterns have free phase. Copies to egresses of the ingress speed
+miss the common cycle in these cases:
+
+* the egress is not idle by the rule above, because a copy of an earlier
+  frame is still queued for it, or the tail of an earlier copy (such as the
+  previous frame of the same ingress at full rate) has not left by
+  ``D - 2``;
+* another ingress asks for the same egress on the fast path in the same cycle,
+  or waits for it with a normal grant that has stood for a cycle (see
+  `Requests that meet`_).
+
+The read streams of the ingress play no part. An ingress reads at most three
+copies from its buffer at once, and the fast path has a crossbar stream of its
+own, so a frame to an idle egress is never held up by stored traffic of its
+ingress.
 
 Frame handling
 --------------
@@ -586,15 +661,19 @@ Service bound
 
 A copy that waits in a buffer for its egress is granted within a bounded
 number of rounds, whatever the other traffic of its ingress and egress. Each
-ingress drives at most four crossbar streams and reads its buffer at no more
-than 37.5 Gb/s. Each ingress also watches one of its requesting copies at a
-time, taken in turn over its unicast and multicast copies to each Ethernet
-egress, until that copy is granted or its request is withdrawn. A round of an
+ingress reads its buffer on at most three crossbar streams at once, at no more
+than 37.5 Gb/s, and has a fourth stream for the fast path alone. Each ingress
+also watches one of its requesting copies at a time, taken in turn over its
+unicast and multicast copies to each Ethernet egress, until that copy is
+granted or its request is withdrawn. A round of an
 ingress is a cycle in which it starts to watch a copy. A watched copy that has
 waited ``A`` cycles (128, or 8 in the 4-port build) gets the next free stream
 of its ingress and the budget for its speed reserved for it. While the
-reservation holds and the copy fits the budget, the ingress's other copies and
-its fast path may not take the last free stream.
+reservation holds and the copy fits the budget, the ingress's other copies may
+not take the last free read stream. The fast path is never held back by a
+reservation. A reservation holds at most one read stream and ends with the
+copy's grant, so it delays the other copies of its ingress by no more than the
+bound below.
 
 A copy waits from the cycle after the arbiter first sees its request until its
 grant. The wait ends without a grant when the request is withdrawn or either
@@ -623,8 +702,17 @@ stream, a copy is granted within ``2P (A + X + N (X + N (2N + 8)))``
 cycles. For 1,518-byte frames with a 10G egress ``X`` is about 400 cycles,
 which gives 6,036,096 cycles in the 32-port build and 22,864 in the 4-port
 build. This is the worst case of the argument in the design document, far
-above a usual wait. A copy to the CPU egress also waits for room in the CPU
-egress FIFO, which only the CPU frees, so no bound holds for it.
+above a usual wait.
+
+Copies to the CPU egress have no service bound. Their grant waits for room for
+the whole frame in the CPU egress FIFO, which only the CPU frees, and a CPU
+that holds ``tready`` low holds them for as long as it likes. They are
+therefore never watched or reserved, because a reservation would then hold a
+read stream of the ingress for as long as the CPU stalls. A copy to the CPU
+competes for a free read stream with the other copies of its ingress, so a
+loaded ingress can keep it waiting for as long as its other copies keep every
+stream busy. CPU copies are dropped at enqueue once the ingress's CPU queue
+holds ``CPU_PAGE_LIMIT`` pages (see `Loss`_).
 
 The arbiter's ports carry what a checker needs: the request
 (``ibm_arb_req[i].uc_req[e]`` or ``mc_req[e]``), the grant
@@ -1607,10 +1695,14 @@ accept either order.
        grant for a full cycle already. The queued copy is then granted when
        the fast-path frame has been sent. An egress whose normal grant has
        stood for a cycle is left to the normal path, so fast-path frames cannot
-       hold a queued copy back for good.
-   * - fast-path request at an ingress whose one free stream is held for a
-       reserved copy
-     - no copy is granted on the fast path. The copies are queued.
+       hold a queued copy back for good. The normal grant stands from the
+       fourth cycle after the queued copy became eligible at its queue head,
+       which the pins do not show, so near that cycle either copy may go
+       first.
+   * - fast-path request at an ingress whose read streams are all busy or held
+       for a reserved copy
+     - the fast path uses its own stream, so the copies are granted as at any
+       other ingress.
    * - multicast frame to idle and busy egresses
      - copies to idle egresses of the ingress speed start together on the fast
        path. Copies to busy egresses, or to egresses of the other speed, are
