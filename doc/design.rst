@@ -341,22 +341,28 @@ Streams
 
 A stored copy read at a 10G egress's pace would hold a single crossbar input
 for about 400 cycles, so each ingress drives up to four streams into its
-crossbar input at once, interleaved word by word. The bypass, when active, is
-one of them and its beats always go first, and the words that arrived before
-the grant wait in an eight-beat holding FIFO. Each ingress has two bypass
-units that take alternate frames. At 25G the lookup result of a 64-byte frame
-appears only after its last beat, and the next frame's header can arrive a
-cycle later, while the first unit still waits for its grant or drains its
-holding FIFO. With one unit that second frame would miss the fast path and
-leave 7 to 13 cycles late. The two units never send in the same cycle, because
-a frame's holding FIFO is empty by about SOF + 17 and the next frame can be
-granted no earlier than its own SOF + 9. Each read stream sends a header beat
-and then data, never ahead of the writer, and is paced by credits from its
-egress FIFOs. A read stream is admitted only while the line rates of the
-ingress's active read streams add up to at most 37.5 Gb/s, which leaves room
-for header beats and bank conflicts. The fast path is never refused for this
-budget, and a stream to the CPU reserves nothing, so the reader sends it only
-in cycles in which no other stream has a beat ready.
+crossbar input at once, interleaved word by word. Streams 0 to 2 are read
+streams, and stream 3 is kept for the bypass, so a fast-path grant never waits
+for a read to end. An ingress reading three stored copies to 10G egresses still
+sends a frame to an idle egress at its launch cycle. The bypass beats always go
+first, and the words that arrived before the grant wait in an eight-beat
+holding FIFO. Each ingress has two bypass units that take alternate frames. At
+25G the lookup result of a 64-byte frame appears only after its last beat, and
+the next frame's header can arrive a cycle later, while the first unit still
+waits for its grant or drains its holding FIFO. With one unit that second frame
+would miss the fast path and leave 7 to 13 cycles late. Both units send on
+stream 3, and they never hold it at once. A unit sends its last beat within a
+few cycles of the frame's end at the receive pins, and the next frame is
+decided no earlier than seven cycles after its own /S/. The writer asks for the
+fast path only while neither unit holds the stream, so if the two ever met, the
+later frame would be read from the buffer rather than mixed into the earlier
+one. Each read stream sends a header beat and then data, never ahead of the
+writer, and is paced by credits from its egress FIFOs. A read stream is
+admitted only while the line rates of the ingress's active read streams add up
+to at most 37.5 Gb/s, which leaves room for header beats and bank conflicts.
+The fast path is never refused for this budget, and a stream to the CPU
+reserves nothing, so the reader sends it only in cycles in which no other
+stream has a beat ready.
 
 Prefill
 ~~~~~~~
@@ -464,25 +470,42 @@ cycle on. The read budget of an ingress is counted in units of 2.5 Gb/s: 15
 units in all, 4 for a 10G stream and 10 for a 25G stream. A stream is freed
 and its rate returned in the cycle after its release.
 
+A queue served one copy at a time costs about seven cycles a copy on top of its
+beats: three from the grant to the header beat, and four from the release to
+the next grant, because the rate comes back a cycle after the release and the
+request and grant stages each register it. The budget allows one 25G read
+stream per ingress, so a backlog of 64-byte copies to one 25G egress drains at
+about one copy in 13 cycles, below the line rate of one in 8.66. Back-to-back
+frames from one ingress to one egress build such a backlog, because from the
+second frame on the egress still holds the previous copy when the next one is
+decided. It is listed among the known issues.
+
 The fast path works in the cycle the lookup result appears. Every egress in the
 frame's map that runs at the ingress speed, is idle (no connection, no grant in
 flight, FIFO, editor and framer empty) and has no other requester in that
-cycle is granted to the ingress, provided it has a free stream. All fast-path
-copies of a frame are granted in one cycle and share one stream. The remaining
-copies are queued. A normal grant that has stood at an egress for a full cycle
-counts as a grant in flight. Until then the fast path wins the egress, as the
-interface specification states for a copy queued in the same cycle, and after
-that the normal path keeps it, so a run of fast-path frames cannot hold a
-queued copy back.
+cycle is granted to the ingress, provided its bypass stream is free. All
+fast-path copies of a frame are granted in one cycle and share that stream.
+The remaining copies are queued. A normal grant that has stood at an egress
+for a full cycle counts as a grant in flight. Until then the fast path wins
+the egress, as the interface specification states for a copy queued in the
+same cycle, and after that the normal path keeps it, so a run of fast-path
+frames cannot hold a queued copy back.
+
+The interface specification gives the idle test at the pins, from the strobe
+that took the previous /T/. The framer counts as empty in the cycle after that
+strobe when at least four lanes of the word follow /T/, and otherwise in the
+cycle after the next strobe, which sends an idle word. The egress registers its
+idle flag, so the arbiter sees it one cycle later again, in cycle ``T + 2``.
+The framer needs the four lanes so that a bypass frame launched in lane 8 at
+its launch strobe never shortens the gap below the deficit idle count allows.
 
 Reservation
 ~~~~~~~~~~~
 
 Round-robin at the egresses alone does not bound the wait of a queue head. An
-ingress whose streams are all busy asks for nothing, so the egress pointer
-passes it, and when a stream frees, the fast path or another head of the same
-ingress can take it first. This can go on for as long as the ingress stays
-loaded.
+ingress whose read streams are all busy asks for nothing, so the egress pointer
+passes it, and when a stream frees, another head of the same ingress can take
+it first. This can go on for as long as the ingress stays loaded.
 
 We therefore let every ingress watch one of its requesting copies at a time.
 The copies are the unicast and multicast copies to each Ethernet egress (64 in
@@ -493,13 +516,14 @@ A watched copy that has waited ``RESERVE_AGE`` cycles (128, or 8 in the
 4-port build so that proofs stay short) is reserved. While
 the reservation holds:
 
-* the reserved copy asks for its egress once the ingress has a free stream
-  and the budget for its speed,
-* other copies of the ingress ask only while a second stream is free and the
-  budget covers them on top of the reserved rate,
-* the fast path of the ingress needs two free streams once the reserved copy
-  fits the budget. Before that the copy could not use the stream, so the fast
-  path and CPU copies may take it.
+* the reserved copy asks for its egress once the ingress has a free read
+  stream and the budget for its speed,
+* other copies of the ingress ask only while a second read stream is free and
+  the budget covers them on top of the reserved rate. Until the reserved copy
+  fits the budget it could not use the stream, so CPU copies may still take
+  it.
+
+The fast path has its own stream and is never held back by a reservation.
 
 Reserving stops the ingress from serving its other copies, so we only do it
 for a copy that has already waited. Reserving at the first refusal would cost
