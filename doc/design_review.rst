@@ -8,8 +8,9 @@ which the plan as first written failed, with the fix now in the design. Rows 1
 to 11 were found on the plan before design work. Rows 12 to 17 are further
 cases, and row 16 replaces the fix of row 8. Rows 18 to 30 come from a review
 of the one-step correction at 25G and of the launch rule it changed, worked
-through from the specification and the design notes alone. Rows 24 to 30 are
-not fixed in the design yet, and each is also in the README's known issues.
+through from the specification and the design notes alone. Rows 26, 28 and 29
+are not fixed in the design yet, and each is also in the README's known
+issues.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -240,10 +241,11 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        streams, so a frame to an idle 10G egress with no other requester is
        queued and leaves hundreds of cycles late.
      - high
-     - None yet. Keeping a stream for the bypass units, or a wider stream
-       number, would fix it. The exception is not yet stated in the interface
-       specification.
-     - not covered yet
+     - Stream 3 of every ingress is kept for the bypass and the reads use
+       streams 0 to 2, so a fast-path grant never waits for a read stream or a
+       reservation. An ingress now reads at most three copies at once.
+     - arbiter unit test (fast grant with every read stream busy, reserved
+       stream); ibm unit test
    * - 25
      - The interface calls an egress idle when nothing is queued, connected or
        in its FIFO when the decision appears, while the design also needs its
@@ -252,8 +254,10 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        about 130 cycles after its SOF. The decision cycle at each speed is not
        given at the pins.
      - high
-     - None yet. The rule must be restated at the pins, from the previous
-       /T/ and the decision cycle of each speed.
+     - The interface gives the decision cycle of each speed from the receive
+       valid, and the idle test from the strobe that took the previous /T/.
+       The design is unchanged, so such a frame is still read from the
+       buffer.
      - not covered yet
    * - 26
      - At 10G with a deficit of 7, a frame whose /T/ is in lanes 13 to 15 of
@@ -269,8 +273,11 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        frame at 25G has its verdict by cycle 11 and leaves at 15 or 16) reads
        as dropped in the receive rules but is stomped by the design.
      - medium
-     - None yet. The interface must say that a copy granted on the fast
-       path, or whose read has started, always leaves, stomped if bad.
+     - The interface says that a copy granted on the fast path, or whose read
+       is granted, always leaves and is stomped if bad, and that a read copy
+       may go either way when the pins cannot show its grant. The bypass
+       holds the end beat for the verdict, and the reader marks the end beat
+       with the frame's bad flag, so the design does so at every phase.
      - top-level cases ``bad_fcs_stomp`` and ``bad_fcs_late_copies`` check
        the stomp, not yet at every phase
    * - 28
@@ -294,9 +301,10 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        speed without a written reason, and the exceptions of rows 24 to 26 are
        not listed.
      - low
-     - None yet. Across speeds it cannot hold, because 10G to 25G copies are
-       stored first and the strobe patterns have free phase. The reason and
-       the exceptions must be written once.
+     - The interface gives the reason once, under the fast path: across
+       speeds no copy takes the fast path and the strobe patterns have free
+       phase. It lists the exceptions, a tail still in the egress (rows 25
+       and 26) and a competing request, while row 24 is gone.
      - top-level cases ``multicast_split`` and ``multicast_idle_busy`` (one
        speed only)
 
