@@ -703,9 +703,11 @@ module tb_ibm_port #(
     end
 
     // A first result that the bypass cannot take because the other unit
-    // still holds the bypass stream
+    // still holds the bypass stream. Beats at line rate always leave time for
+    // the previous frame to end, faster ones may not.
     if (u_dut.u_writer.fwd_first && u_dut.u_writer.bypass_collecting && !u_dut.stream_free) begin
       count_bypass_held++;
+      check(!pace_line_rate, "bypass stream still held at a first result at line rate");
     end
 
     // Arbiter: answer a fast request on the bypass stream, otherwise maybe
