@@ -1610,7 +1610,10 @@ disabled or in soft reset. A stopped port behaves as follows.
 
 * It drops every frame it receives. A frame in progress when the port stops
   is ended as bad, so its cut-through copies are stomped and its buffered
-  copies dropped.
+  copies dropped. The frame counts once as ``CNT_DROP_CODE``. Its copies that
+  were queued before the stop, because its forwarding decision came first,
+  are dropped at the queue heads like those of the next item and each counts
+  as ``CNT_DROP_DISABLED``.
 * Every frame it received before the stop that is still in its buffer is
   dropped, copy by copy, as it reaches the head of each queue, also after the
   port restarts. Each such copy counts as ``CNT_DROP_DISABLED`` of the port.
