@@ -465,8 +465,8 @@ all of these hold:
 
 * ``e`` is in the frame's map (at a 10G ingress the early map, see
   `Forwarding`_), is not the CPU port and runs at the ingress speed;
-* the ingress is in cut-through mode, and both ports are enabled and out of
-  soft reset;
+* the ingress is an Ethernet port in cut-through mode (frames from the CPU
+  are always stored), and both ports are enabled and out of soft reset;
 * no frame of another ingress has ``e`` in its map with the same decision
   cycle and passes the other conditions (then neither copy takes the fast
   path);
