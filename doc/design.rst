@@ -1297,7 +1297,7 @@ Results
 ^^^^^^^
 
 These are the results of the last run of ``make formal`` on this tree. It took
-4 minutes 7 seconds of wall time, six tasks at a time, on the shared 8-core
+3 minutes 35 seconds of wall time, six tasks at a time, on the shared 8-core
 machine with a load of about 8, and its largest process used 0.7 GB. The time
 of each task includes the preparation of its model.
 
@@ -1310,43 +1310,43 @@ of each task includes the preparation of its model.
      - time (s)
    * - ``exclusive``
      - proved (PDR, arbiter alone)
-     - 16
+     - 15
    * - ``round``
      - proved (induction, arbiter alone)
-     - 10
+     - 8
    * - ``round_egress``
      - failed at step 29, listed as a known issue
-     - 66
+     - 31
    * - ``pages``
      - bounded to depth 26, no failure
-     - 64
+     - 63
    * - ``env``
      - bounded to depth 26, no failure
-     - 64
+     - 31
    * - ``whole``
      - bounded to depth 22, no failure
-     - 179
+     - 188
    * - ``whole_stored``
      - bounded to depth 32, no failure
-     - 214
+     - 200
    * - ``order``
      - bounded to depth 24, no failure
-     - 228
+     - 181
    * - ``underrun``
      - bounded to depth 22, no failure
-     - 218
+     - 195
    * - ``reach_stored``
      - reached at step 24
-     - 29
+     - 34
    * - ``reach_stored_end``
      - reached at step 30
-     - 40
+     - 43
    * - ``reach_second``
      - reached at step 21
-     - 34
+     - 41
    * - ``reach_cut_end``
      - reached at step 15
-     - 29
+     - 32
    * - ``reach_quiet``
      - reached at step 23
-     - 26
+     - 32
