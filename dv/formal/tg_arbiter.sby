@@ -1,7 +1,8 @@
 # Proofs of the arbiter alone on the 4-port build, under the rules of
 # tg_formal_arb_env, which the env task of tg_switch.sby checks against the
-# real buffer managers. The egress share of the round bound did not close
-# by induction or PDR, so it is checked to a fixed depth.
+# real buffer managers. The egress share of the round bound is checked to a
+# fixed depth, because it fails at step 29 (a listed known issue) and PDR had
+# not closed it after half an hour under an earlier, stricter release rule.
 
 [tasks]
 exclusive
