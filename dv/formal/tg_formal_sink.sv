@@ -21,29 +21,19 @@ module tg_formal_sink
     output logic underrun
 );
 
-  localparam int unsigned PATTERN_PERIOD = 33;
-  localparam int unsigned PATTERN_10G = 8;
-  localparam int unsigned PATTERN_25G = 20;
-
   // Strobe pattern
-  logic [5:0] pattern_q;
-  logic [5:0] pattern_step;
   logic strobe;
 
-  assign pattern_step = (speed == SPEED_25G) ? 6'(PATTERN_25G) : 6'(PATTERN_10G);
-  assign strobe = pattern_q < pattern_step;
+  tg_formal_pattern u_pattern (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .speed(speed),
+      .phase(phase),
+      .slot (strobe)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pattern_q <= phase;
-    end else if (pattern_q + pattern_step >= 6'(PATTERN_PERIOD)) begin
-      pattern_q <= pattern_q + pattern_step - 6'(PATTERN_PERIOD);
-    end else begin
-      pattern_q <= pattern_q + pattern_step;
-    end
-  end
-
-  // Egress FIFO
+  // Egress FIFO. The prefill counts data words, and the waiting header still
+  // sits in the FIFO, so it is counted on top.
   tg_egress_entry_t fifo_wdata;
   tg_egress_entry_t fifo_head;
   logic fifo_head_valid;
@@ -51,6 +41,9 @@ module tg_formal_sink
   logic fifo_empty;
   logic fifo_eop_held;
   logic fifo_prefilled;
+  logic [WORD_CNT_W-1:0] prefill_with_header;
+
+  assign prefill_with_header = fifo_head.prefill_words + 1'b1;
 
   always_comb begin
     fifo_wdata.src_port = xbar_egress_beat.src_port;
@@ -58,6 +51,7 @@ module tg_formal_sink
     fifo_wdata.cut = xbar_egress_beat.cut;
     fifo_wdata.src_speed = xbar_egress_beat.src_speed;
     fifo_wdata.sof_cycle = xbar_egress_beat.sof_cycle;
+    fifo_wdata.prefill_words = xbar_egress_beat.prefill_words;
     fifo_wdata.beat = xbar_egress_beat.beat;
   end
 
@@ -72,6 +66,7 @@ module tg_formal_sink
       .fifo_head_valid(fifo_head_valid),
       .fifo_room(egress_room),
       .fifo_empty(fifo_empty),
+      .fifo_prefill_words(prefill_with_header),
       .fifo_eop_held(fifo_eop_held),
       .fifo_prefilled(fifo_prefilled)
   );
