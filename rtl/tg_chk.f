@@ -19,5 +19,6 @@ rtl/chk/tg_rx_mac_chk.sv
 rtl/chk/tg_time_base_chk.sv
 rtl/chk/tg_xbar_chk.sv
 rtl/chk/tg_page_life_chk.sv
+rtl/chk/tg_egress_owner.sv
 rtl/chk/tg_transfer_chk.sv
 rtl/chk/tg_underrun_chk.sv

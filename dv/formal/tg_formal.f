@@ -21,6 +21,7 @@ rtl/egress/tg_egress_pkg.sv
 
 dv/formal/tg_formal_pattern.sv
 dv/formal/tg_formal_source.sv
+rtl/chk/tg_egress_owner.sv
 dv/formal/tg_formal_exclusive.sv
 dv/formal/tg_formal_arb_env.sv
 dv/formal/tg_formal_sink.sv

@@ -5,6 +5,7 @@ rtl/tg_pkg.sv
 -y rtl/arb
 +libext+.sv
 dv/formal/tg_formal_rounds.sv
+rtl/chk/tg_egress_owner.sv
 dv/formal/tg_formal_exclusive.sv
 dv/formal/tg_formal_arb_env.sv
 dv/formal/tg_formal_arb_top.sv

@@ -18,7 +18,6 @@ module tg_formal_exclusive
     input logic [NUM_XPORTS-1:0] grant_q[NUM_XPORTS]
 );
 
-  // Packed, so that they are never taken for memories
   logic [NUM_XPORTS-1:0] owned_q;
   logic [NUM_XPORTS-1:0][PORT_W-1:0] owner_q;
   logic [NUM_XPORTS-1:0][STREAM_W-1:0] owner_stream_q;
@@ -28,47 +27,20 @@ module tg_formal_exclusive
   logic [NUM_XPORTS-1:0][PORT_W-1:0] grant_port;
   logic [NUM_XPORTS-1:0][STREAM_W-1:0] grant_stream;
 
-  always_comb begin
-    for (int egress = 0; egress < NUM_XPORTS; egress++) begin
-      released[egress] = 1'b0;
-      granted[egress] = 1'b0;
-      granted_twice[egress] = 1'b0;
-      grant_port[egress] = '0;
-      grant_stream[egress] = '0;
-      for (int port = 0; port < NUM_XPORTS; port++) begin
-        if (ibm_arb_release[port].valid && owner_q[egress] == PORT_W'(port) &&
-            owner_stream_q[egress] == ibm_arb_release[port].stream) begin
-          released[egress] = owned_q[egress];
-        end
-        if (arb_ibm_grant[port].valid && arb_ibm_grant[port].port_map[egress]) begin
-          granted_twice[egress] = granted_twice[egress] || granted[egress];
-          granted[egress] = 1'b1;
-          grant_port[egress] = PORT_W'(port);
-          grant_stream[egress] = arb_ibm_grant[port].stream;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owned_q <= '0;
-      for (int egress = 0; egress < NUM_XPORTS; egress++) begin
-        owner_q[egress] <= '0;
-        owner_stream_q[egress] <= '0;
-      end
-    end else begin
-      for (int egress = 0; egress < NUM_XPORTS; egress++) begin
-        if (granted[egress]) begin
-          owned_q[egress] <= 1'b1;
-          owner_q[egress] <= grant_port[egress];
-          owner_stream_q[egress] <= grant_stream[egress];
-        end else if (released[egress]) begin
-          owned_q[egress] <= 1'b0;
-        end
-      end
-    end
-  end
+  tg_egress_owner u_owner (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_ibm_grant(arb_ibm_grant),
+      .ibm_arb_release(ibm_arb_release),
+      .owned_q(owned_q),
+      .owner_q(owner_q),
+      .owner_stream_q(owner_stream_q),
+      .released(released),
+      .granted(granted),
+      .granted_twice(granted_twice),
+      .grant_port(grant_port),
+      .grant_stream(grant_stream)
+  );
 
   for (genvar egress = 0; egress < NUM_XPORTS; egress++) begin : g_egress
     logic [  PORT_W-1:0] conn_port;
