@@ -303,6 +303,10 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
     tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
     changed = {command[3] for command in scenario["commands"] if command[0] == "speed"}
     copies = {id(frame): copy for copy, frame in matcher.matched}
+    # A case may hold PTP event messages over Ethernet to the gap rule without their lane-8
+    # exception at 25G
+    lane0_ptp = scenario.get("notes", {}).get("ptp_lane0", False)
+    matcher.ready_checked = []
     sent_to = {}
     for copy in expected.copies:
         sent_to.setdefault(copy.ingress, []).append((copy.sof_cycle, copy.egress))
@@ -358,8 +362,10 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
             continue
         parsed = eth.Parsed(frame.data)
         lane8_only = (speed == tb.SPEED_25G and copy.ptp and parsed.ptp_event
-                      and parsed.udp_offset is None)
+                      and parsed.udp_offset is None and not lane0_ptp)
         allowed = allowed_gaps(ahead_position % 16, before, lane8_only)
+        starts = [(ahead_position + gap) % 16 for gap in allowed]
+        matcher.ready_checked.append((copy, frame, allowed, starts))
         tally.check("gap-ready", frame.gap in allowed,
                     f"port {frame.port} cycle {frame.cycle}: gap {frame.gap} bytes after a /T/ "
                     f"in lane {ahead_position % 16} with deficit {before}, allowed {allowed} for "
