@@ -665,7 +665,10 @@ def check_tshark(tally, matcher, folder):
         return
     path = os.path.join(folder, "egress.pcap")
     write_pcap(path, frames)
-    command = ["tshark", "-r", path, "-o", "eth.fcs:Always", "-o", "eth.check_fcs:TRUE",
+    # A timestamp trailer behind a short message over Ethernet can pass for an F5 trailer, whose
+    # dissector then takes the FCS and leaves no FCS status
+    command = ["tshark", "--disable-protocol", "f5ethtrailer",
+               "-r", path, "-o", "eth.fcs:Always", "-o", "eth.check_fcs:TRUE",
                "-o", "udp.check_checksum:TRUE", "-T", "fields", "-E", "separator=;",
                "-e", "frame.number", "-e", "eth.fcs.status", "-e", "udp.checksum.status",
                "-e", "ptp.v2.correction.ns", "-e", "ptp.v2.correction.subns",
