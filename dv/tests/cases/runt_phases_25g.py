@@ -19,14 +19,14 @@ LANES = (0, 8)
 # Runt kinds: a good FCS, a bad FCS, and a code error in the middle of the bytes
 KINDS = ("runt", "fcs", "code")
 CODE_AT = 20
-# Each ingress feeds one egress, alone in a VLAN; two receive phases cover every cycle
+# Each ingress feeds one egress alone in a VLAN, at receive phases that cover every cycle
 PAIRS = ((0, 1), (2, 3), (4, 5), (6, 7))
 RX_PHASE = {0: 0, 2: 1, 4: 5, 6: 12}
 TX_PHASE = 7
 VLAN_BASE = 400
 TRAFFIC_START = 9000
 IDLE_AFTER = 50
-# Bytes of a runt on the receive wire from /S/ to /T/, and the shortest gap the model sends
+# Bytes of a runt on the receive wire from /S/ to /T/, and the usual gap after it
 RUNT_WIRE = 8 + RUNT + 1
 RX_GAP = 12
 
