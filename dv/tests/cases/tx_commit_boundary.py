@@ -6,6 +6,7 @@ from common import SPEED_10G, configure, frame_cycles, new_case, source
 from model import ethernet as eth
 from model import packets
 from model import registers as reg
+from tx_commit_sweep import commit_writes
 
 # Ingress, egress and the commit offsets from the frame's due cycle that straddle its departure
 PATHS = (
@@ -60,9 +61,11 @@ def build(seed):
 def check(tally, expected, log, matcher, scenario):
     """The sweep reached the boundary on both paths: some copy's COMMIT had its first response
     cycle exactly 4 cycles before the strobe that took the copy's /S/, the last cycle that
-    applies to it, and some exactly 3 cycles before, the first that does not."""
+    applies to it, and some exactly 3 cycles before, the first that does not. Each COMMIT must
+    also be answered two cycles after its write cycle, since the model counts from the answer."""
     commits = [done for _, done, address, data, _ in log.writes
                if address == reg.COMMIT and data & 1]
+    commit_writes(tally, log)
     # Two commits of the set-up, then one per trial in the order of the frames
     trial_commit = dict(enumerate(commits[SETUP_COMMITS:]))
     # Each copy is known by its PTP sequenceId, the frame's number, whether or not it matched

@@ -1,14 +1,22 @@
 """A commit after a stored copy has begun to leave the buffer but before its /S/ leaves."""
 
+import struct
+
 from common import SPEED_10G, configure, frame_cycles, new_case, source, station
 from model import packets
 from model import registers as reg
+from tx_commit_sweep import APPLIES_AFTER, commit_writes
 
 INGRESS = 6
 EGRESS = 2
 SIZE = 4000
-# Commit, in cycles after the frame's last byte is expected at the ingress
-OFFSETS = (-200, -40, 0, 10, 20, 40, 80, 160)
+# Commit, in cycles after the frame's last byte is expected at the ingress. The copy leaves
+# about 264 cycles after that, so the last four straddle the cycle after which a COMMIT no
+# longer applies to it.
+OFFSETS = (-200, -40, 0, 10, 20, 40, 80, 160, 252, 256, 258, 262)
+SETUP_COMMITS = 1
+# Each frame carries its number after the Ethernet header
+TAG_AT = 14
 
 
 def build(seed):
@@ -30,3 +38,27 @@ def build(seed):
         stimulus.commit()
         cycle += 2 * length + 400
     return stimulus
+
+
+def check(tally, expected, log, matcher, scenario):
+    """Some COMMITs came after their frame had ended at the ingress, so that the copy could
+    already be read from the buffer, and still early enough that the rule applies them to the
+    copy, and some came too late for that."""
+    written = commit_writes(tally, log)[SETUP_COMMITS:]
+    departures = {}
+    for frame in log.tx:
+        if frame.port == EGRESS and not frame.broken and len(frame.data) >= TAG_AT + 4:
+            departures.setdefault(struct.unpack_from(">I", frame.data, TAG_AT)[0], frame.cycle)
+    placed = []
+    for tag, write in enumerate(written):
+        end = log.rx_end.get(tag)
+        departure = departures.get(tag)
+        if write is None or end is None or departure is None:
+            continue
+        placed.append((write - end, departure - write))
+    print(f"COMMIT write cycle less frame end, and /S/ strobe less write cycle: {placed}")
+    inside = [pair for pair in placed if pair[0] > 0 and pair[1] >= APPLIES_AFTER]
+    late = [pair for pair in placed if pair[1] < APPLIES_AFTER]
+    tally.check("commit-reached", len(inside) >= 2 and late, f"{len(inside)} COMMITs fell "
+                "between the frame's end at its ingress and the last cycle that applies to its "
+                f"copy, and {len(late)} after it")
