@@ -212,7 +212,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - medium
      - None yet. Starting them in lane 0 needs the sum for the departure
        cycle one cycle earlier. Listed as a known issue.
-     - top-level case ``ptp_sync_rate`` (fails, known issue)
+     - top-level cases ``ptp_sync_rate`` and ``ptp_sync_lane0_25g`` (both
+       fail, known issues)
    * - 21
      - With the 25G launch at cycle 14, the old correctionField of a 25G UDP
        message reaches the editor at cycle 16 and the checksum word is a cycle
@@ -230,7 +231,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - medium
      - None yet. The launch rule allows the wait, and the loss is listed as
        a known issue.
-     - not covered yet
+     - top-level case ``ptp_stored_udp_25g`` (fails, known issue)
    * - 23
      - The interface gave the prefill cap as 224 words with a table to match,
        while the same section said 448, and the design notes kept a paragraph
@@ -302,8 +303,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        fixed before /S/, while the interface takes settings at departure.
      - low
      - None yet. The boundary cycle must be fixed in the interface.
-     - top-level cases ``tx_commit_stored`` and ``tx_commit_boundary`` (both
-       fail, known issues)
+     - top-level cases ``tx_commit_stored``, ``tx_commit_boundary`` and
+       ``tx_commit_sweep`` (all fail, known issues)
    * - 30
      - The requirement that all copies of a multicast frame to idle egresses
        leave in one cycle is narrowed in the interface to egresses of one
@@ -354,8 +355,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - medium
      - None yet. The runt's cycles must be derived in the latency budget and
        its worst strobe phase must be in the tests.
-     - top-level case ``fault_priority``, as the design notes describe it.
-       They do not say whether it runs at every 25G strobe phase
+     - top-level case ``runt_phases_25g`` at every 25G strobe phase and in
+       both lanes, and ``fault_priority``
    * - 33
      - The latency budget says that a word at the receive pins in cycle ``p``
        is taken by the editor in ``p+2`` and loaded in ``p+3``. The 10G
