@@ -77,3 +77,46 @@ foreach entry $macros {
 
   set side [expr { $side eq "right" ? "left" : "right" }]
 }
+
+# M5 keep-out inside the pin edge
+#
+# Without it the router drops some pins' vias onto the first M5 track inside
+# the macro and pads their M4 for minimum area further in, onto the ends of the
+# macro's own M4 power stripes. The blockage moves those vias to tracks outside
+# the macro, and starts 30 nm in so that a via on the first of them keeps its
+# M5 spacing.
+set keepout_gap 0.030
+set keepout_depth 0.300
+set m5 [[ord::get_db_tech] findLayer M5]
+
+foreach entry $macros {
+  set inst [lindex $entry 1]
+  set box [$inst getBBox]
+  set pin_left {}
+  set pin_right {}
+  foreach iterm [$inst getITerms] {
+    if { [[$iterm getMTerm] getSigType] in {POWER GROUND} } {
+      continue
+    }
+    set pin_box [$iterm getBBox]
+    if { $pin_left eq "" || [$pin_box xMin] < $pin_left } {
+      set pin_left [$pin_box xMin]
+    }
+    if { $pin_right eq "" || [$pin_box xMax] > $pin_right } {
+      set pin_right [$pin_box xMax]
+    }
+  }
+
+  set gap [expr { round($keepout_gap * $dbu) }]
+  set depth [expr { round($keepout_depth * $dbu) }]
+  if { $pin_left == [$box xMin] } {
+    set x1 [expr { [$box xMin] + $gap }]
+    set x2 [expr { [$box xMin] + $depth }]
+  } elseif { $pin_right == [$box xMax] } {
+    set x1 [expr { [$box xMax] - $depth }]
+    set x2 [expr { [$box xMax] - $gap }]
+  } else {
+    error "macro [$inst getName] has no pin edge on its left or right side"
+  }
+  odb::dbObstruction_create $block $m5 $x1 [$box yMin] $x2 [$box yMax]
+}
