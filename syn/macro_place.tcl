@@ -4,7 +4,8 @@
 # columns at the right side keep R0 and those at the left are mirrored (MY),
 # so every pin faces the standard cells. Each pin is centred between two M5
 # tracks: with the pins under a track the router left about 1,700 faults on
-# the CPU port, and about 150 with them halfway between.
+# the CPU port, and about 150 with them halfway between, which the M5
+# blockage at the end clears.
 set track_offset 0.012
 set track_pitch 0.048
 set pin_width 0.024
