@@ -4,7 +4,8 @@
 # columns at the right side keep R0 and those at the left are mirrored (MY),
 # so every pin faces the standard cells. Each pin is centred between two M5
 # tracks: with the pins under a track the router left about 1,700 faults on
-# the CPU port, and about 150 with them halfway between.
+# the CPU port, and about 150 with them halfway between, which the M5
+# blockage at the end clears.
 set track_offset 0.012
 set track_pitch 0.048
 set pin_width 0.024
@@ -76,4 +77,47 @@ foreach entry $macros {
   dict set side_y $side [expr { $y + $height }]
 
   set side [expr { $side eq "right" ? "left" : "right" }]
+}
+
+# M5 keep-out inside the pin edge
+#
+# Without it the router drops some pins' vias onto the first M5 track inside
+# the macro and pads their M4 for minimum area further in, onto the ends of the
+# macro's own M4 power stripes. The blockage moves those vias to tracks outside
+# the macro, and starts 30 nm in so that a via on the first of them keeps its
+# M5 spacing.
+set keepout_gap 0.030
+set keepout_depth 0.300
+set m5 [[ord::get_db_tech] findLayer M5]
+
+foreach entry $macros {
+  set inst [lindex $entry 1]
+  set box [$inst getBBox]
+  set pin_left {}
+  set pin_right {}
+  foreach iterm [$inst getITerms] {
+    if { [[$iterm getMTerm] getSigType] in {POWER GROUND} } {
+      continue
+    }
+    set pin_box [$iterm getBBox]
+    if { $pin_left eq "" || [$pin_box xMin] < $pin_left } {
+      set pin_left [$pin_box xMin]
+    }
+    if { $pin_right eq "" || [$pin_box xMax] > $pin_right } {
+      set pin_right [$pin_box xMax]
+    }
+  }
+
+  set gap [expr { round($keepout_gap * $dbu) }]
+  set depth [expr { round($keepout_depth * $dbu) }]
+  if { $pin_left == [$box xMin] } {
+    set x1 [expr { [$box xMin] + $gap }]
+    set x2 [expr { [$box xMin] + $depth }]
+  } elseif { $pin_right == [$box xMax] } {
+    set x1 [expr { [$box xMax] - $depth }]
+    set x2 [expr { [$box xMax] - $gap }]
+  } else {
+    error "macro [$inst getName] has no pin edge on its left or right side"
+  }
+  odb::dbObstruction_create $block $m5 $x1 [$box yMin] $x2 [$box yMax]
 }
