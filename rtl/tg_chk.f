@@ -6,6 +6,7 @@ rtl/chk/tg_cpu_port_chk.sv
 rtl/chk/tg_ctrl_bank_chk.sv
 rtl/chk/tg_ctrl_chk.sv
 rtl/chk/tg_ctrl_counter_chk.sv
+rtl/chk/tg_fifo_small_chk.sv
 rtl/chk/tg_egress_chk.sv
 rtl/chk/tg_egress_fifo_chk.sv
 rtl/chk/tg_egress_ptp_chk.sv

@@ -2,6 +2,7 @@
 rtl/tg_pkg.sv
 
 rtl/common/tg_crc32_16.sv
+rtl/common/tg_fifo_small.sv
 rtl/common/tg_ram_1p.sv
 rtl/common/tg_ram_1r1w.sv
 rtl/common/tg_reset_sync.sv
