@@ -45,11 +45,6 @@ module tg_engine_learn
     logic [WAYS-1:0][UC_BUCKET_W-1:0] bucket;
   } tg_learn_stage_t;
 
-  typedef struct packed {
-    tg_event_t event_data;
-    logic [AFTER_W-1:0] after;
-  } tg_retire_t;
-
   // Key stage and hash
   tg_learn_req_t key_q;
   logic [WAYS-1:0][UC_BUCKET_W-1:0] key_bucket;
@@ -306,17 +301,20 @@ module tg_engine_learn
 
   // Retire queue
   //
-  // An event leaves once every copy holds its write. Each entry counts the
-  // writes posted after its own, and a copy whose queue is no deeper than
+  // An event leaves once every copy holds its write. Beside each entry we count
+  // the writes posted after its own, and a copy whose queue is no deeper than
   // that count has applied it.
-  tg_retire_t retire_q[RETIRE_DEPTH];
-  logic [RETIRE_PTR_W-1:0] retire_head_q;
+  logic [AFTER_W-1:0] retire_after_q[RETIRE_DEPTH];
+  logic [RETIRE_PTR_W-1:0] retire_head_slot;
+  logic [RETIRE_PTR_W-1:0] retire_tail_slot;
+  tg_event_t retire_head_event;
   logic retire_pop;
   logic retire_push;
   logic [AFTER_W-1:0] head_after;
+  logic [RETIRE_DEPTH-1:0] retire_counting;
 
   assign retire_push = write_event_q.valid;
-  assign head_after  = retire_q[retire_head_q].after;
+  assign head_after  = retire_after_q[retire_head_slot];
   always_comb begin
     retire_pop = retire_count_q != '0;
     if (head_after < AFTER_W'(COPY_WRITE_DEPTH)) begin
@@ -324,35 +322,45 @@ module tg_engine_learn
     end
   end
 
+  tg_fifo_small #(
+      .WIDTH($bits(tg_event_t)),
+      .DEPTH(RETIRE_DEPTH)
+  ) u_retire_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(retire_push),
+      .fifo_push_data(write_event_q),
+      .fifo_pop(retire_pop),
+      .fifo_head_data(retire_head_event),
+      .fifo_count(retire_count_q),
+      .fifo_head_slot(retire_head_slot),
+      .fifo_tail_slot(retire_tail_slot)
+  );
+
+  always_comb begin
+    for (int entry = 0; entry < RETIRE_DEPTH; entry++) begin
+      retire_counting[entry] = retire_after_q[entry] != AFTER_W'(COPY_WRITE_DEPTH);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retire_head_q  <= '0;
-      retire_count_q <= '0;
       for (int entry = 0; entry < RETIRE_DEPTH; entry++) begin
-        retire_q[entry] <= '0;
+        retire_after_q[entry] <= '0;
       end
     end else begin
       for (int entry = 0; entry < RETIRE_DEPTH; entry++) begin
-        if (engine_copy_post && (retire_q[entry].after != AFTER_W'(COPY_WRITE_DEPTH))) begin
-          retire_q[entry].after <= retire_q[entry].after + AFTER_W'(1);
+        if (retire_push && (retire_tail_slot == RETIRE_PTR_W'(entry))) begin
+          retire_after_q[entry] <= '0;
+        end else if (engine_copy_post && retire_counting[entry]) begin
+          retire_after_q[entry] <= retire_after_q[entry] + AFTER_W'(1);
         end
       end
-      if (retire_push) begin
-        retire_q[retire_head_q+RETIRE_PTR_W'(retire_count_q)] <= '{
-            event_data: write_event_q,
-            after: '0
-        };
-      end
-      if (retire_pop) begin
-        retire_head_q <= retire_head_q + RETIRE_PTR_W'(1);
-      end
-      retire_count_q <= retire_count_q + (RETIRE_PTR_W + 1)'(retire_push) -
-          (RETIRE_PTR_W + 1)'(retire_pop);
     end
   end
 
   always_comb begin
-    learn_event = retire_q[retire_head_q].event_data;
+    learn_event = retire_head_event;
     learn_event.valid = retire_pop;
   end
 

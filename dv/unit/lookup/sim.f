@@ -1,6 +1,7 @@
 +define+TG_NUM_PORTS=8
 rtl/tg_pkg.sv
 rtl/common/tg_ram_1p.sv
+rtl/common/tg_fifo_small.sv
 rtl/lookup/tg_lookup_pkg.sv
 rtl/lookup/tg_hash.sv
 rtl/lookup/tg_parser.sv
@@ -19,6 +20,7 @@ rtl/lookup/tg_update_engine.sv
 rtl/lookup/tg_learn_queue.sv
 rtl/lookup/tg_pulse_merge.sv
 rtl/lookup/tg_lookup.sv
+rtl/chk/tg_fifo_small_chk.sv
 rtl/chk/tg_lookup_chk.sv
 rtl/chk/tg_lookup_copy_chk.sv
 rtl/chk/tg_lookup_engine_chk.sv
