@@ -121,8 +121,7 @@ module tg_lookup_copy
   // Row writes from the update engine, applied in order
   localparam int unsigned WRITE_PTR_W = $clog2(COPY_WRITE_DEPTH);
 
-  tg_tbl_write_t write_queue_q[COPY_WRITE_DEPTH];
-  logic [WRITE_PTR_W-1:0] write_head_q;
+  tg_tbl_write_t write_head_data;
   logic [WRITE_PTR_W:0] write_count_q;
   logic write_pending;
   logic write_apply;
@@ -136,24 +135,23 @@ module tg_lookup_copy
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_head_q  <= '0;
-      write_count_q <= '0;
-      for (int entry = 0; entry < COPY_WRITE_DEPTH; entry++) begin
-        write_queue_q[entry] <= '0;
-      end
-    end else begin
-      if (engine_copy_post) begin
-        write_queue_q[write_head_q+WRITE_PTR_W'(write_count_q)] <= engine_copy_write;
-      end
-      if (write_apply) begin
-        write_head_q <= write_head_q + WRITE_PTR_W'(1);
-      end
-      write_count_q <= write_count_q + (WRITE_PTR_W + 1)'(engine_copy_post) -
-          (WRITE_PTR_W + 1)'(write_apply);
-    end
-  end
+  // Nothing is kept beside the entries, so the slot pointers go unused
+  /* verilator lint_off PINCONNECTEMPTY */
+  tg_fifo_small #(
+      .WIDTH($bits(tg_tbl_write_t)),
+      .DEPTH(COPY_WRITE_DEPTH)
+  ) u_write_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(engine_copy_post),
+      .fifo_push_data(engine_copy_write),
+      .fifo_pop(write_apply),
+      .fifo_head_data(write_head_data),
+      .fifo_count(write_count_q),
+      .fifo_head_slot(),
+      .fifo_tail_slot()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // RAM access of this cycle
   tg_lkp_req_t access_req;
@@ -178,7 +176,7 @@ module tg_lookup_copy
       .store_init(init_active),
       .store_init_addr(init_addr),
       .store_write(write_apply),
-      .store_write_data(write_queue_q[write_head_q]),
+      .store_write_data(write_head_data),
       .store_read(store_read),
       .store_mc(store_mc),
       .store_bucket(store_bucket),
