@@ -31,6 +31,7 @@ rtl/lookup/tg_engine_walk.sv
 rtl/lookup/tg_event_queue.sv
 rtl/lookup/tg_fwd_decide.sv
 rtl/lookup/tg_hash.sv
+rtl/lookup/tg_hash_pair.sv
 rtl/lookup/tg_learn_queue.sv
 rtl/lookup/tg_lookup.sv
 rtl/lookup/tg_lookup_copy.sv

@@ -53,26 +53,9 @@ module tg_engine_learn
   logic key_advance;
   logic read_go;
 
-  tg_hash #(
-      .KEY_W(UC_KEY_W),
-      .POLY(HASH_POLY_WAY0),
-      .SEED(HASH_SEED_WAY0),
-      .BUCKETS(UC_BUCKETS),
-      .INDEX_W(UC_BUCKET_W)
-  ) u_hash0 (
-      .hash_key  ({key_q.vid, key_q.mac}),
-      .hash_index(key_bucket[0])
-  );
-
-  tg_hash #(
-      .KEY_W(UC_KEY_W),
-      .POLY(HASH_POLY_WAY1),
-      .SEED(HASH_SEED_WAY1),
-      .BUCKETS(UC_BUCKETS),
-      .INDEX_W(UC_BUCKET_W)
-  ) u_hash1 (
-      .hash_key  ({key_q.vid, key_q.mac}),
-      .hash_index(key_bucket[1])
+  tg_hash_pair u_hash (
+      .hash_key({key_q.vid, key_q.mac}),
+      .hash_bucket(key_bucket)
   );
 
   assign key_advance = key_q.valid && (!read_q.valid || read_go);

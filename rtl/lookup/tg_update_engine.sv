@@ -39,48 +39,18 @@ module tg_update_engine
   logic [WAYS-1:0][MC_BUCKET_W-1:0] mc_bucket;
   logic [WAYS-1:0][UC_BUCKET_W-1:0] hash_bucket;
 
-  tg_hash #(
-      .KEY_W(UC_KEY_W),
-      .POLY(HASH_POLY_WAY0),
-      .SEED(HASH_SEED_WAY0),
-      .BUCKETS(UC_BUCKETS),
-      .INDEX_W(UC_BUCKET_W)
-  ) u_hash_uc0 (
-      .hash_key  ({hash_key.vid, hash_key.key}),
-      .hash_index(uc_bucket[0])
+  tg_hash_pair u_hash_uc (
+      .hash_key({hash_key.vid, hash_key.key}),
+      .hash_bucket(uc_bucket)
   );
 
-  tg_hash #(
-      .KEY_W(UC_KEY_W),
-      .POLY(HASH_POLY_WAY1),
-      .SEED(HASH_SEED_WAY1),
-      .BUCKETS(UC_BUCKETS),
-      .INDEX_W(UC_BUCKET_W)
-  ) u_hash_uc1 (
-      .hash_key  ({hash_key.vid, hash_key.key}),
-      .hash_index(uc_bucket[1])
-  );
-
-  tg_hash #(
-      .KEY_W(MC_HASH_KEY_W),
-      .POLY(HASH_POLY_WAY0),
-      .SEED(HASH_SEED_WAY0),
+  tg_hash_pair #(
+      .KEY_W  (MC_HASH_KEY_W),
       .BUCKETS(MC_BUCKETS),
       .INDEX_W(MC_BUCKET_W)
-  ) u_hash_mc0 (
-      .hash_key  ({hash_key.vid, hash_key.key[MC_GROUP_HASH_W-1:0]}),
-      .hash_index(mc_bucket[0])
-  );
-
-  tg_hash #(
-      .KEY_W(MC_HASH_KEY_W),
-      .POLY(HASH_POLY_WAY1),
-      .SEED(HASH_SEED_WAY1),
-      .BUCKETS(MC_BUCKETS),
-      .INDEX_W(MC_BUCKET_W)
-  ) u_hash_mc1 (
-      .hash_key  ({hash_key.vid, hash_key.key[MC_GROUP_HASH_W-1:0]}),
-      .hash_index(mc_bucket[1])
+  ) u_hash_mc (
+      .hash_key({hash_key.vid, hash_key.key[MC_GROUP_HASH_W-1:0]}),
+      .hash_bucket(mc_bucket)
   );
 
   for (genvar way = 0; way < WAYS; way++) begin : g_bucket

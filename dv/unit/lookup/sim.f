@@ -4,6 +4,7 @@ rtl/common/tg_ram_1p.sv
 rtl/common/tg_fifo_small.sv
 rtl/lookup/tg_lookup_pkg.sv
 rtl/lookup/tg_hash.sv
+rtl/lookup/tg_hash_pair.sv
 rtl/lookup/tg_parser.sv
 rtl/lookup/tg_fwd_decide.sv
 rtl/lookup/tg_lookup_copy.sv
