@@ -19,12 +19,8 @@ module tg_cpu_event_queue
     output logic event_drop
 );
 
-  localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  tg_event_t slots_q[DEPTH];
-  logic [PTR_W-1:0] write_ptr_q;
-  logic [PTR_W-1:0] read_ptr_q;
   logic [COUNT_W-1:0] count_q;
   logic offered;
   logic push;
@@ -39,34 +35,29 @@ module tg_cpu_event_queue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
-      count_q <= '0;
       event_drop <= 1'b0;
     end else begin
       event_drop <= offered && !push;
-      if (push) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        read_ptr_q <= read_ptr_q + 1'b1;
-      end
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
-      end
     end
   end
 
-  // Event slots, data only
-  always_ff @(posedge clk) begin
-    if (push) begin
-      slots_q[write_ptr_q] <= lookup_cpu_event;
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  tg_fifo_small #(
+      .WIDTH($bits(tg_event_t)),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(push),
+      .fifo_push_data(lookup_cpu_event),
+      .fifo_pop(pop),
+      .fifo_head_data(event_head),
+      .fifo_count(count_q),
+      .fifo_head_slot(),
+      .fifo_tail_slot()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign event_valid = count_q != '0;
-  assign event_head  = slots_q[read_ptr_q];
 
 endmodule
