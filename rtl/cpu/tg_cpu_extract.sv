@@ -33,7 +33,6 @@ module tg_cpu_extract
   localparam int unsigned ADDR_W = $clog2(FIFO_WORDS);
   localparam int unsigned USED_W = $clog2(FIFO_WORDS + 1);
   localparam int unsigned OUT_DEPTH = 4;
-  localparam int unsigned OUT_PTR_W = 2;
   localparam int unsigned OUT_COUNT_W = 3;
   // Words that can still arrive after the arbiter saw the room (the end of the
   // last frame in the two crossbar stages and our input register)
@@ -72,9 +71,6 @@ module tg_cpu_extract
   logic [ADDR_W-1:0] read_addr_q;
   logic read_issue_q;
 
-  logic [DATA_W-1:0] out_data_q[OUT_DEPTH];
-  logic [OUT_PTR_W-1:0] out_write_q;
-  logic [OUT_PTR_W-1:0] out_read_q;
   logic [OUT_COUNT_W-1:0] out_count_q;
 
   logic port_stopped;
@@ -233,31 +229,24 @@ module tg_cpu_extract
   end
 
   // Output words
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_write_q <= '0;
-      out_read_q  <= '0;
-      out_count_q <= '0;
-    end else begin
-      if (read_issue_q) begin
-        out_write_q <= out_write_q + 1'b1;
-      end
-      if (word_pop && word_valid) begin
-        out_read_q <= out_read_q + 1'b1;
-      end
-      out_count_q <= out_count_q + OUT_COUNT_W'(read_issue_q) -
-          OUT_COUNT_W'(word_pop && word_valid);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_issue_q) begin
-      out_data_q[out_write_q] <= ram_rdata;
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  tg_fifo_small #(
+      .WIDTH(DATA_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(read_issue_q),
+      .fifo_push_data(ram_rdata),
+      .fifo_pop(word_pop && word_valid),
+      .fifo_head_data(word_data),
+      .fifo_count(out_count_q),
+      .fifo_head_slot(),
+      .fifo_tail_slot()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign word_valid = out_count_q != '0;
-  assign word_data  = out_data_q[out_read_q];
 
   // Room to arbiter and sources
   assign free_words = USED_W'(FIFO_WORDS) - used_q;
