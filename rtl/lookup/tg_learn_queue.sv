@@ -13,7 +13,7 @@ module tg_learn_queue
 );
 
   localparam int unsigned FIFO_DEPTH = 4;
-  localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned SEL_W = $clog2(NUM_PORTS);
 
   // Per-port slots
@@ -50,11 +50,10 @@ module tg_learn_queue
   logic pick_any;
   logic [SEL_W-1:0] pick_port;
   tg_learn_req_t pick_q;
-  logic [FIFO_PTR_W:0] fifo_count_q;
+  logic [FIFO_COUNT_W-1:0] fifo_count_q;
   logic pick_allowed;
 
-  assign pick_allowed = (fifo_count_q + (FIFO_PTR_W + 1)'(pick_q.valid)) <
-      (FIFO_PTR_W + 1)'(FIFO_DEPTH);
+  assign pick_allowed = (fifo_count_q + FIFO_COUNT_W'(pick_q.valid)) < FIFO_COUNT_W'(FIFO_DEPTH);
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -90,32 +89,30 @@ module tg_learn_queue
   end
 
   // FIFO towards the update engine
-  tg_learn_req_t fifo_q[FIFO_DEPTH];
-  logic [FIFO_PTR_W-1:0] fifo_head_q;
+  tg_learn_req_t fifo_head;
   logic fifo_pop;
 
   assign fifo_pop = engine_queue_pop && (fifo_count_q != '0);
   always_comb begin
-    queue_engine_learn = fifo_q[fifo_head_q];
+    queue_engine_learn = fifo_head;
     queue_engine_learn.valid = (fifo_count_q != '0);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int index = 0; index < FIFO_DEPTH; index++) begin
-        fifo_q[index] <= '0;
-      end
-      fifo_head_q  <= '0;
-      fifo_count_q <= '0;
-    end else begin
-      if (pick_q.valid) begin
-        fifo_q[fifo_head_q+FIFO_PTR_W'(fifo_count_q)] <= pick_q;
-      end
-      if (fifo_pop) begin
-        fifo_head_q <= fifo_head_q + FIFO_PTR_W'(1);
-      end
-      fifo_count_q <= fifo_count_q + (FIFO_PTR_W + 1)'(pick_q.valid) - (FIFO_PTR_W + 1)'(fifo_pop);
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  tg_fifo_small #(
+      .WIDTH($bits(tg_learn_req_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(pick_q.valid),
+      .fifo_push_data(pick_q),
+      .fifo_pop(fifo_pop),
+      .fifo_head_data(fifo_head),
+      .fifo_count(fifo_count_q),
+      .fifo_head_slot(),
+      .fifo_tail_slot()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule
