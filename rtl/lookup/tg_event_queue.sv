@@ -13,42 +13,46 @@ module tg_event_queue
 );
 
   localparam int unsigned DEPTH = 4;
-  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  tg_event_t fifo_q[DEPTH];
-  logic [PTR_W-1:0] head_q;
-  logic [PTR_W:0] count_q;
+  tg_event_t head_event;
+  logic [COUNT_W-1:0] count_q;
   logic full;
   logic pop;
   logic push;
 
-  assign full = (count_q == (PTR_W + 1)'(DEPTH));
+  assign full = (count_q == COUNT_W'(DEPTH));
   assign pop  = (count_q != '0) && cpu_lookup_event_ready;
   assign push = queue_push && (!full || pop);
 
   always_comb begin
-    lookup_cpu_event = fifo_q[head_q];
+    lookup_cpu_event = head_event;
     lookup_cpu_event.valid = (count_q != '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int index = 0; index < DEPTH; index++) begin
-        fifo_q[index] <= '0;
-      end
-      head_q <= '0;
-      count_q <= '0;
       queue_drop <= 1'b0;
     end else begin
       queue_drop <= queue_push && !push;
-      if (push) begin
-        fifo_q[head_q+PTR_W'(count_q)] <= queue_push_event;
-      end
-      if (pop) begin
-        head_q <= head_q + PTR_W'(1);
-      end
-      count_q <= count_q + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
     end
   end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  tg_fifo_small #(
+      .WIDTH($bits(tg_event_t)),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(push),
+      .fifo_push_data(queue_push_event),
+      .fifo_pop(pop),
+      .fifo_head_data(head_event),
+      .fifo_count(count_q),
+      .fifo_head_slot(),
+      .fifo_tail_slot()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule
