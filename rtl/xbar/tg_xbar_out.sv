@@ -16,7 +16,8 @@ module tg_xbar_out
     output tg_xout_t xbar_egress_beat
 );
 
-  localparam int unsigned GROUP_W = (PORT_W > 4) ? 4 : PORT_W;
+  localparam int unsigned GROUP_W_MAX = 4;
+  localparam int unsigned GROUP_W = (PORT_W > GROUP_W_MAX) ? GROUP_W_MAX : PORT_W;
   localparam int unsigned GROUP_SIZE = 1 << GROUP_W;
   localparam int unsigned GROUPS = (NUM_XPORTS + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int unsigned GROUP_SEL_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
@@ -31,42 +32,44 @@ module tg_xbar_out
     tg_cpu_reason_e cpu_reason;
     logic [VID_W-1:0] vid;
     tg_beat_t beat;
-  } payload_t;
+  } tg_xbar_payload_t;
 
   logic [GROUPS-1:0] group_valid;
-  payload_t group_payload[GROUPS];
+  tg_xbar_payload_t group_payload[GROUPS];
   logic [GROUPS-1:0] group_valid_s1;
-  payload_t group_payload_s1[GROUPS];
+  tg_xbar_payload_t group_payload_s1[GROUPS];
   logic [GROUP_SEL_W-1:0] group_sel;
   logic [GROUP_SEL_W-1:0] group_sel_s1;
   logic [PORT_W-1:0] src_port_s1;
   logic out_valid;
-  payload_t out_payload;
+  tg_xbar_payload_t out_payload;
   logic final_valid;
-  payload_t final_payload;
+  tg_xbar_payload_t final_payload;
   logic [PORT_W-1:0] final_src_port;
 
   // Stage 1 group select
   always_comb begin
+    tg_xin_t source_beat;
+    source_beat = '0;
     for (int g = 0; g < GROUPS; g++) begin
       group_valid[g]   = 1'b0;
       group_payload[g] = '0;
       for (int k = 0; k < GROUP_SIZE; k++) begin
         if (g * GROUP_SIZE + k < NUM_XPORTS) begin
+          source_beat = ibm_xbar_beat[g*GROUP_SIZE+k];
           if (arb_xbar_conn.src_port == PORT_W'(g * GROUP_SIZE + k)) begin
-            group_valid[g] = arb_xbar_conn.valid && ibm_xbar_beat[g*GROUP_SIZE+k].valid &&
-                ibm_xbar_beat[g*GROUP_SIZE+k].stream == arb_xbar_conn.stream;
-            group_payload[g].untag = ibm_xbar_beat[g*GROUP_SIZE+k].meta.untag_map[PORT];
-            group_payload[g].cut = ibm_xbar_beat[g*GROUP_SIZE+k].meta.cut;
-            group_payload[g].src_speed = ibm_xbar_beat[g*GROUP_SIZE+k].meta.src_speed;
-            group_payload[g].sof_cycle = ibm_xbar_beat[g*GROUP_SIZE+k].meta.sof_cycle;
-            group_payload[g].prefill_words = ibm_xbar_beat[g*GROUP_SIZE+k].meta.prefill_words;
-            group_payload[g].cpu_reason = ibm_xbar_beat[g*GROUP_SIZE+k].meta.cpu_reason;
-            group_payload[g].vid = ibm_xbar_beat[g*GROUP_SIZE+k].meta.vid;
-            group_payload[g].beat = ibm_xbar_beat[g*GROUP_SIZE+k].beat;
-            group_payload[g].beat.err = ibm_xbar_beat[g*GROUP_SIZE+k].beat.err ||
-                (ibm_xbar_beat[g*GROUP_SIZE+k].beat.eop &&
-                 ibm_xbar_beat[g*GROUP_SIZE+k].stomp_map[PORT]);
+            group_valid[g] = arb_xbar_conn.valid && source_beat.valid &&
+                source_beat.stream == arb_xbar_conn.stream;
+            group_payload[g].untag = source_beat.meta.untag_map[PORT];
+            group_payload[g].cut = source_beat.meta.cut;
+            group_payload[g].src_speed = source_beat.meta.src_speed;
+            group_payload[g].sof_cycle = source_beat.meta.sof_cycle;
+            group_payload[g].prefill_words = source_beat.meta.prefill_words;
+            group_payload[g].cpu_reason = source_beat.meta.cpu_reason;
+            group_payload[g].vid = source_beat.meta.vid;
+            group_payload[g].beat = source_beat.beat;
+            group_payload[g].beat.err = source_beat.beat.err ||
+                (source_beat.beat.eop && source_beat.stomp_map[PORT]);
           end
         end
       end
@@ -117,7 +120,7 @@ module tg_xbar_out
 
   if (OUT_REGISTER) begin : g_out_register
     logic out_valid_s2;
-    payload_t out_payload_s2;
+    tg_xbar_payload_t out_payload_s2;
     logic [PORT_W-1:0] src_port_s2;
 
     always_ff @(posedge clk or negedge rst_n) begin
