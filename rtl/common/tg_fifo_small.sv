@@ -1,10 +1,11 @@
 // Small FIFO in flops, with the head word readable while it is valid
 module tg_fifo_small #(
-    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned WIDTH      = 8,
     // A power of two, so the slot pointers simply wrap
-    parameter  int unsigned DEPTH   = 4,
-    localparam int unsigned SLOT_W  = $clog2(DEPTH),
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH      = 4,
+    parameter  bit          DATA_RESET = 1'b1,
+    localparam int unsigned SLOT_W     = $clog2(DEPTH),
+    localparam int unsigned COUNT_W    = $clog2(DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,14 +46,23 @@ module tg_fifo_small #(
     end
   end
 
-  // Slots
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slot = 0; slot < DEPTH; slot++) begin
-        slot_data_q[slot] <= '0;
+  // Slots. Their reset can be left off where nothing reads the head of an
+  // empty FIFO.
+  if (DATA_RESET) begin : g_slot_reset
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int slot = 0; slot < DEPTH; slot++) begin
+          slot_data_q[slot] <= '0;
+        end
+      end else if (fifo_push) begin
+        slot_data_q[tail_q] <= fifo_push_data;
       end
-    end else if (fifo_push) begin
-      slot_data_q[tail_q] <= fifo_push_data;
+    end
+  end else begin : g_slot
+    always_ff @(posedge clk) begin
+      if (fifo_push) begin
+        slot_data_q[tail_q] <= fifo_push_data;
+      end
     end
   end
 

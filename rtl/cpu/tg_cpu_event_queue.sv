@@ -44,7 +44,8 @@ module tg_cpu_event_queue
   /* verilator lint_off PINCONNECTEMPTY */
   tg_fifo_small #(
       .WIDTH($bits(tg_event_t)),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .DATA_RESET(1'b0)
   ) u_fifo (
       .clk(clk),
       .rst_n(rst_n),

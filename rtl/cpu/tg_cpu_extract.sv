@@ -232,7 +232,8 @@ module tg_cpu_extract
   /* verilator lint_off PINCONNECTEMPTY */
   tg_fifo_small #(
       .WIDTH(DATA_W),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(OUT_DEPTH),
+      .DATA_RESET(1'b0)
   ) u_out_fifo (
       .clk(clk),
       .rst_n(rst_n),
