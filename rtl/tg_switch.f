@@ -2,6 +2,7 @@
 rtl/tg_pkg.sv
 
 rtl/common/tg_crc32_16.sv
+rtl/common/tg_fifo_small.sv
 rtl/common/tg_ram_1p.sv
 rtl/common/tg_ram_1r1w.sv
 rtl/common/tg_reset_sync.sv
@@ -30,6 +31,7 @@ rtl/lookup/tg_engine_walk.sv
 rtl/lookup/tg_event_queue.sv
 rtl/lookup/tg_fwd_decide.sv
 rtl/lookup/tg_hash.sv
+rtl/lookup/tg_hash_pair.sv
 rtl/lookup/tg_learn_queue.sv
 rtl/lookup/tg_lookup.sv
 rtl/lookup/tg_lookup_copy.sv
