@@ -287,6 +287,13 @@ package tg_pkg;
     logic [STREAM_W-1:0] stream;
   } tg_release_t;
 
+  // Egresses where an ingress may chain the next head of a queue onto the
+  // stream that serves it, by class of queue
+  typedef struct packed {
+    logic [NUM_XPORTS-1:0] uc_map;
+    logic [NUM_XPORTS-1:0] mc_map;
+  } tg_chain_t;
+
   // Crossbar connection of one egress
   typedef struct packed {
     logic valid;

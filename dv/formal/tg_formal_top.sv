@@ -121,6 +121,7 @@ module tg_formal_top
   tg_fast_req_t ibm_arb_fast_req[NUM_XPORTS];
   tg_arb_req_t ibm_arb_req[NUM_XPORTS];
   tg_grant_t arb_ibm_grant[NUM_XPORTS];
+  tg_chain_t arb_ibm_chain[NUM_XPORTS];
   tg_release_t ibm_arb_release[NUM_XPORTS];
   tg_xin_t ibm_xbar_beat[NUM_XPORTS];
   tg_xconn_t arb_xbar_conn[NUM_XPORTS];
@@ -201,6 +202,7 @@ module tg_formal_top
           .ibm_arb_fast_req(ibm_arb_fast_req[port]),
           .ibm_arb_req(ibm_arb_req[port]),
           .arb_ibm_grant(arb_ibm_grant[port]),
+          .arb_ibm_chain(arb_ibm_chain[port]),
           .ibm_arb_release(ibm_arb_release[port]),
           .ibm_xbar_beat(ibm_xbar_beat[port]),
           .egress_room_map(egress_room_map),
@@ -253,6 +255,7 @@ module tg_formal_top
       .ibm_arb_req(ibm_arb_req),
       .arb_ibm_grant(arb_ibm_grant),
       .ibm_arb_release(ibm_arb_release),
+      .arb_ibm_chain(arb_ibm_chain),
       .arb_xbar_conn(arb_xbar_conn),
       .arb_egress_launch(arb_egress_launch)
   );

@@ -22,6 +22,7 @@ module tg_arbiter
     input tg_arb_req_t ibm_arb_req[NUM_XPORTS],
     output tg_grant_t arb_ibm_grant[NUM_XPORTS],
     input tg_release_t ibm_arb_release[NUM_XPORTS],
+    output tg_chain_t arb_ibm_chain[NUM_XPORTS],
 
     output tg_xconn_t arb_xbar_conn[NUM_XPORTS],
     output tg_launch_t arb_egress_launch[NUM_XPORTS]
@@ -103,6 +104,24 @@ module tg_arbiter
       enable_map_q <= egress_enable_map;
     end
   end
+
+  // Whether at least two, and at least one, of the bits are set, as a tree
+  localparam int unsigned LEAVES = 1 << $clog2(NUM_XPORTS);
+
+  function automatic logic [1:0] at_least_two(input logic [NUM_XPORTS-1:0] bits);
+    logic [LEAVES-1:0] any;
+    logic [LEAVES-1:0] two;
+    any = '0;
+    two = '0;
+    any[NUM_XPORTS-1:0] = bits;
+    for (int width = LEAVES / 2; width >= 1; width = width / 2) begin
+      for (int k = 0; k < width; k++) begin
+        two[k] = two[2*k] || two[2*k+1] || (any[2*k] && any[2*k+1]);
+        any[k] = any[2*k] || any[2*k+1];
+      end
+    end
+    return {two[0], any[0]};
+  endfunction
 
   // Free read streams per ingress
   always_comb begin
@@ -356,6 +375,48 @@ module tg_arbiter
           stream_rate_q[i][s] <= '0;
         end else if (stream_take[s]) begin
           stream_rate_q[i][s] <= commit_rate;
+        end
+      end
+    end
+  end
+
+  // Chained reads. An ingress may go on from a copy to the next head of the
+  // same queue without a round while no other copy asks for that egress, its
+  // own head of the other class included, and it holds no reservation for
+  // another copy. The requests are the buffer managers' own, before any
+  // masking, so an ingress without a free stream still stops the chain.
+  logic [NUM_XPORTS-1:0] chain_any;
+  logic [NUM_XPORTS-1:0] chain_two;
+
+  always_comb begin
+    for (int e = 0; e < NUM_XPORTS; e++) begin
+      logic [NUM_XPORTS-1:0] column;
+      for (int i = 0; i < NUM_XPORTS; i++) begin
+        column[i] = ibm_arb_req[i].uc_req[e] || ibm_arb_req[i].mc_req[e];
+      end
+      {chain_two[e], chain_any[e]} = at_least_two(column);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_XPORTS; i++) begin
+        arb_ibm_chain[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_XPORTS; i++) begin
+        for (int e = 0; e < NUM_XPORTS; e++) begin
+          logic own;
+          logic open;
+          logic reserved_here;
+          own = ibm_arb_req[i].uc_req[e] || ibm_arb_req[i].mc_req[e];
+          open = enable_map_q[i] && enable_map_q[e] && (e != CPU_PORT) &&
+              !chain_two[e] && !(chain_any[e] && !own);
+          reserved_here = reserve_valid_q[i] && reserve_map_q[i][e];
+          arb_ibm_chain[i].uc_map[e] <= open && !ibm_arb_req[i].mc_req[e] &&
+              (!reserve_valid_q[i] || (reserved_here && !reserve_mc_q[i]));
+          arb_ibm_chain[i].mc_map[e] <= open && !ibm_arb_req[i].uc_req[e] &&
+              (!reserve_valid_q[i] || (reserved_here && reserve_mc_q[i]));
         end
       end
     end

@@ -31,6 +31,8 @@ module tg_ibm
     output tg_arb_req_t ibm_arb_req,
     input tg_grant_t arb_ibm_grant,
     output tg_release_t ibm_arb_release,
+    // Egresses whose stream may take the next head of their VOQ
+    input tg_chain_t arb_ibm_chain,
 
     // Crossbar input and egress room
     output tg_xin_t ibm_xbar_beat,
@@ -84,6 +86,11 @@ module tg_ibm
   tg_ibm_frame_event_t release_event;
   tg_ibm_frame_event_t stream_end_event;
   tg_ibm_start_t stream_start;
+  tg_ibm_chain_t stream_chain;
+  logic [READ_STREAMS-1:0] chain_want;
+  logic [PORT_W-1:0] chain_port[READ_STREAMS];
+  logic [READ_STREAMS-1:0] chain_mc;
+  logic [NUM_XPORTS-1:0] chain_map[READ_STREAMS];
   logic [PAGE_W-1:0] current_frame;
   logic current_refs_one;
   logic [NUM_XPORTS-1:0] voq_busy_map;
@@ -266,6 +273,12 @@ module tg_ibm
       .ibm_arb_req(ibm_arb_req),
       .arb_ibm_grant(arb_ibm_grant),
       .stream_start(stream_start),
+      .arb_ibm_chain(arb_ibm_chain),
+      .chain_want(chain_want),
+      .chain_port(chain_port),
+      .chain_mc(chain_mc),
+      .chain_map(chain_map),
+      .stream_chain(stream_chain),
       .voq_busy_map(voq_busy_map),
       .mc_queue_uc_map(mc_queue_uc_map),
       .mc_queue_mc_map(mc_queue_mc_map),
@@ -294,6 +307,7 @@ module tg_ibm
       .clk(clk),
       .rst_n(rst_n),
       .stream_start(stream_start),
+      .stream_chain(stream_chain),
       .egress_fast_map(egress_fast_map),
       .page_link(page_link),
       .frame_state(frame_state),
@@ -313,6 +327,10 @@ module tg_ibm
       .ibm_arb_release(ibm_arb_release),
       .stream_free(stream_free),
       .stream_end_event(stream_end_event),
+      .chain_want(chain_want),
+      .chain_port(chain_port),
+      .chain_mc(chain_mc),
+      .chain_map(chain_map),
       .read_frame(read_frame),
       .read_word(read_word)
   );

@@ -37,7 +37,23 @@ package tg_ibm_pkg;
     logic [NUM_XPORTS-1:0] port_map;
     logic cut;
     logic empty;
+    logic voq;
+    logic [PORT_W-1:0] port;
   } tg_ibm_start_t;
+
+  // Continue a read stream with the next head of its VOQ
+  typedef struct packed {
+    logic valid;
+    logic [STREAM_W-1:0] stream;
+    logic [PAGE_W-1:0] frame;
+    logic cut;
+    logic mc;
+    logic [NUM_XPORTS-1:0] port_map;
+  } tg_ibm_chain_t;
+
+  // A stream takes a chained copy only while it has read fewer words than
+  // this since its grant, which bounds how long it holds its egress
+  localparam int unsigned CHAIN_WORDS = 64;
 
   // A frame-indexed event (start, page added, writer done, stream done)
   typedef struct packed {

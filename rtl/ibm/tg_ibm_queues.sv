@@ -2,8 +2,10 @@
 // VOQs and one multicast queue, and the CPU VOQ has its own link so that a frame
 // can also sit on one other queue. Heads are offered to the arbiter, grants
 // start read streams, and heads that are bad, disabled or flushed are
-// dropped one copy a cycle. A frame whose last reference goes away is handed
-// to a page walk that returns its pages to the free list.
+// dropped one copy a cycle. A stream that has read its frame may take the
+// next head of its queue without a grant, where the arbiter allows it.
+// A frame whose last reference goes away is handed to a page walk that
+// returns its pages to the free list.
 module tg_ibm_queues
   import tg_pkg::*;
   import tg_ibm_pkg::*;
@@ -36,6 +38,14 @@ module tg_ibm_queues
     output tg_arb_req_t ibm_arb_req,
     input tg_grant_t arb_ibm_grant,
     output tg_ibm_start_t stream_start,
+
+    // Chained reads
+    input tg_chain_t arb_ibm_chain,
+    input logic [READ_STREAMS-1:0] chain_want,
+    input logic [PORT_W-1:0] chain_port[READ_STREAMS],
+    input logic [READ_STREAMS-1:0] chain_mc,
+    input logic [NUM_XPORTS-1:0] chain_map[READ_STREAMS],
+    output tg_ibm_chain_t stream_chain,
 
     // Queue state
     output logic [NUM_XPORTS-1:0] voq_busy_map,
@@ -156,15 +166,20 @@ module tg_ibm_queues
     end
   end
 
-  // Normal grants
+  // Normal grants and chained copies
   logic grant_normal;
   logic [PORT_W-1:0] grant_port;
   logic [QUEUE_W-1:0] grant_queue;
   logic [PAGE_W-1:0] grant_frame;
   logic grant_ok;
-  logic [NUM_XPORTS-1:0] grant_residual_next;
-  logic grant_pop;
-  logic grant_mc_keep;
+  logic take_ok;
+  logic take_mc;
+  logic [NUM_XPORTS-1:0] take_map;
+  logic [QUEUE_W-1:0] take_queue;
+  logic [PAGE_W-1:0] take_frame;
+  logic [NUM_XPORTS-1:0] take_residual_next;
+  logic take_pop;
+  logic take_mc_keep;
 
   assign grant_normal = arb_ibm_grant.valid && !arb_ibm_grant.fast;
   always_comb begin
@@ -177,7 +192,6 @@ module tg_ibm_queues
   end
   assign grant_queue = arb_ibm_grant.mc ? QUEUE_W'(MC_QUEUE) : QUEUE_W'(grant_port);
   assign grant_frame = queue_head_q[grant_queue];
-  assign grant_residual_next = mc_head_residual & ~arb_ibm_grant.port_map;
 
   // A grant that no longer matches the head (dropped since the request)
   // gets an empty stream, which is released without a beat
@@ -190,8 +204,6 @@ module tg_ibm_queues
     end
     grant_ok = grant_ok && grant_normal && !head_flush[grant_queue];
   end
-  assign grant_pop = grant_ok && (!arb_ibm_grant.mc || (grant_residual_next == '0));
-  assign grant_mc_keep = grant_ok && arb_ibm_grant.mc && (grant_residual_next != '0);
 
   always_comb begin
     stream_start = '0;
@@ -201,10 +213,65 @@ module tg_ibm_queues
     stream_start.port_map = arb_ibm_grant.port_map;
     stream_start.cut = !frame_state[grant_frame].complete;
     stream_start.empty = !grant_ok;
+    stream_start.voq = !arb_ibm_grant.mc;
+    stream_start.port = grant_port;
   end
 
-  // Head drops, one copy a cycle
+  // Chained copies, one a cycle and never beside a grant, which owns the
+  // frame info read that cycle. The head must be eligible now, as it would be
+  // for a request, because the registered request lags a pop by a cycle. A
+  // multicast stream takes the head only when it has a copy ready for every
+  // egress of the stream.
   logic [NUM_QUEUES-1:0] drop_candidate;
+  logic [READ_STREAMS-1:0] chain_ready;
+  logic [STREAM_W-1:0] chain_pick;
+  logic [QUEUE_W-1:0] chain_queue;
+
+  always_comb begin
+    for (int stream = 0; stream < READ_STREAMS; stream++) begin
+      logic [NUM_XPORTS-1:0] map;
+      map = chain_map[stream];
+      if (chain_mc[stream]) begin
+        chain_ready[stream] = chain_want[stream] && (map != '0) &&
+            ((map & ~(req_next.mc_req & arb_ibm_chain.mc_map)) == '0) &&
+            !drop_candidate[MC_QUEUE];
+      end else begin
+        chain_ready[stream] = chain_want[stream] &&
+            arb_ibm_chain.uc_map[chain_port[stream]] && req_next.uc_req[chain_port[stream]] &&
+            (chain_port[stream] != PORT_W'(CPU_PORT));
+      end
+    end
+    chain_pick = '0;
+    for (int stream = READ_STREAMS - 1; stream >= 0; stream--) begin
+      if (chain_ready[stream]) begin
+        chain_pick = STREAM_W'(stream);
+      end
+    end
+  end
+
+  assign chain_queue = chain_mc[chain_pick] ? QUEUE_W'(MC_QUEUE) : QUEUE_W'(chain_port[chain_pick]);
+
+  always_comb begin
+    stream_chain = '0;
+    stream_chain.valid = (chain_ready != '0) && !arb_ibm_grant.valid;
+    stream_chain.stream = chain_pick;
+    stream_chain.frame = queue_head_q[chain_queue];
+    stream_chain.cut = !frame_state[queue_head_q[chain_queue]].complete;
+    stream_chain.mc = chain_mc[chain_pick];
+    stream_chain.port_map = chain_map[chain_pick];
+  end
+
+  // What a grant or a chained copy takes from its queue
+  assign take_ok = grant_ok || stream_chain.valid;
+  assign take_mc = stream_chain.valid ? stream_chain.mc : arb_ibm_grant.mc;
+  assign take_map = stream_chain.valid ? stream_chain.port_map : arb_ibm_grant.port_map;
+  assign take_queue = stream_chain.valid ? chain_queue : grant_queue;
+  assign take_frame = queue_head_q[take_queue];
+  assign take_residual_next = mc_head_residual & ~take_map;
+  assign take_pop = take_ok && (!take_mc || (take_residual_next == '0));
+  assign take_mc_keep = take_ok && take_mc && (take_residual_next != '0);
+
+  // Head drops, one copy a cycle
   logic drop_any;
   logic [QUEUE_W-1:0] drop_queue;
   logic [PAGE_W-1:0] drop_frame;
@@ -262,8 +329,8 @@ module tg_ibm_queues
   always_comb begin
     queue_pop  = '0;
     queue_push = '0;
-    if (grant_pop) begin
-      queue_pop[grant_queue] = 1'b1;
+    if (take_pop) begin
+      queue_pop[take_queue] = 1'b1;
     end
     if (drop_pop) begin
       queue_pop[drop_queue] = 1'b1;
@@ -342,8 +409,8 @@ module tg_ibm_queues
         mc_class_q[enqueue.frame] <= enqueue.mc_class;
         mc_residual_q[enqueue.frame] <= enqueue.mc ? enqueue.mc_map : '0;
       end
-      if (grant_ok && arb_ibm_grant.mc) begin
-        mc_residual_q[mc_head] <= grant_residual_next;
+      if (take_ok && take_mc) begin
+        mc_residual_q[mc_head] <= take_residual_next;
       end else if (drop_any && (drop_queue == QUEUE_W'(MC_QUEUE))) begin
         mc_residual_q[mc_head] <= drop_residual_next;
       end
@@ -352,7 +419,7 @@ module tg_ibm_queues
 
   // Multicast queue copy counts
   logic [NUM_XPORTS-1:0] mc_leave_map;
-  assign mc_leave_map = (grant_ok && arb_ibm_grant.mc) ? arb_ibm_grant.port_map :
+  assign mc_leave_map = (take_ok && take_mc) ? take_map :
       (drop_any && (drop_queue == QUEUE_W'(MC_QUEUE))) ? drop_bits : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -491,7 +558,7 @@ module tg_ibm_queues
         if (enqueue.valid && (enqueue.frame == PAGE_W'(frame))) begin
           refs_add = REF_W'(enqueue.cpu) + REF_W'(enqueue.voq || enqueue.mc);
         end
-        if (grant_mc_keep && (grant_frame == PAGE_W'(frame))) begin
+        if (take_mc_keep && (take_frame == PAGE_W'(frame))) begin
           refs_add = refs_add + REF_W'(1);
         end
         if (stream_end_event.valid && (stream_end_event.frame == PAGE_W'(frame))) begin

@@ -3,7 +3,9 @@
 // prefetch FIFO. One RAM read is issued a cycle, round-robin, skipping the
 // bank the writer holds. The crossbar input takes the bypass beat first, then
 // a stream to a port whose egresses all show room, and a stream to the CPU
-// only when no other stream has a beat to send.
+// only when no other stream has a beat to send. A stream that has issued its
+// last word can be handed the next head of its queue, and then keeps its
+// egresses and goes on reading without a release.
 module tg_ibm_reader
   import tg_pkg::*;
   import tg_ibm_pkg::*;
@@ -12,6 +14,10 @@ module tg_ibm_reader
     input logic rst_n,
 
     input tg_ibm_start_t stream_start,
+    // The class and egresses of a chained copy are already the stream's own
+    // verilator lint_off UNUSEDSIGNAL
+    input tg_ibm_chain_t stream_chain,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [NUM_XPORTS-1:0] egress_fast_map,
     input logic [PAGE_W-1:0] page_link[PAGES],
     input tg_ibm_frame_state_t frame_state[PAGES],
@@ -40,12 +46,19 @@ module tg_ibm_reader
     output logic stream_free,
     output tg_ibm_frame_event_t stream_end_event,
 
+    // Streams ready for a chained copy, and their egress
+    output logic [READ_STREAMS-1:0] chain_want,
+    output logic [PORT_W-1:0] chain_port[READ_STREAMS],
+    output logic [READ_STREAMS-1:0] chain_mc,
+    output logic [NUM_XPORTS-1:0] chain_map[READ_STREAMS],
+
     // Read issue, for the checker
     output logic [PAGE_W-1:0] read_frame,
     output logic [WORD_CNT_W-1:0] read_word
 );
 
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned CHAIN_COUNT_W = $clog2(CHAIN_WORDS + 1);
 
   // Read stream numbers wrap below the bypass stream
   function automatic logic [STREAM_W-1:0] stream_after(input logic [STREAM_W-1:0] stream,
@@ -70,11 +83,23 @@ module tg_ibm_reader
   logic [STREAM_W-1:0] issue_rr_q;
   logic [STREAM_W-1:0] out_rr_q;
 
+  // Chaining. The issue side moves to the chained frame while the last beats
+  // of the previous one still wait in the prefetch FIFO, so the frame and
+  // header facts of the beats leaving are kept apart until its end beat.
+  logic [READ_STREAMS-1:0] stream_voq_q;
+  logic [PORT_W-1:0] stream_port_q[READ_STREAMS];
+  logic [READ_STREAMS-1:0] stream_chained_q;
+  logic [CHAIN_COUNT_W-1:0] stream_read_words_q[READ_STREAMS];
+  logic [PAGE_W-1:0] stream_out_frame_q[READ_STREAMS];
+  tg_meta_t stream_next_meta_q[READ_STREAMS];
+
   // Meta load, a cycle after the start
   logic load_valid_q;
   logic [STREAM_W-1:0] load_stream_q;
   logic load_fast_q;
   logic load_cpu_q;
+  logic load_cut_q;
+  logic load_next;
 
   // Read in flight
   logic issue_valid_q;
@@ -196,6 +221,8 @@ module tg_ibm_reader
   logic [READ_STREAMS-1:0] empty_pending;
   logic empty_release;
   logic [STREAM_W-1:0] empty_pick;
+  logic out_chain_now;
+  logic out_keep;
 
   always_comb begin
     for (int stream = 0; stream < READ_STREAMS; stream++) begin
@@ -223,6 +250,10 @@ module tg_ibm_reader
     end
   end
   assign out_last = out_any && fifo_head[out_pick].eop;
+
+  // A stream whose end beat leaves stays open when a chained frame follows
+  assign out_chain_now = stream_chain.valid && (stream_chain.stream == out_pick);
+  assign out_keep = stream_chained_q[out_pick] || out_chain_now;
 
   always_comb begin
     fifo_pop = '0;
@@ -257,7 +288,7 @@ module tg_ibm_reader
       ibm_xbar_beat.stream = out_pick;
       ibm_xbar_beat.meta   = stream_meta_q[out_pick];
       ibm_xbar_beat.beat   = fifo_head[out_pick];
-      if (out_last) begin
+      if (out_last && !out_keep) begin
         ibm_arb_release.valid  = 1'b1;
         ibm_arb_release.stream = out_pick;
       end
@@ -269,7 +300,19 @@ module tg_ibm_reader
   end
 
   assign stream_end_event.valid = out_last;
-  assign stream_end_event.frame = stream_frame_q[out_pick];
+  assign stream_end_event.frame = stream_out_frame_q[out_pick];
+
+  // Chain offer, once the last word is issued and until the end beat leaves
+  always_comb begin
+    for (int stream = 0; stream < READ_STREAMS; stream++) begin
+      chain_want[stream] = stream_active_q[stream] && !stream_empty_q[stream] &&
+          !stream_cpu_q[stream] && stream_issued_last_q[stream] && !stream_chained_q[stream] &&
+          (stream_read_words_q[stream] < CHAIN_COUNT_W'(CHAIN_WORDS));
+      chain_port[stream] = stream_port_q[stream];
+      chain_mc[stream] = !stream_voq_q[stream];
+      chain_map[stream] = stream_map_q[stream];
+    end
+  end
 
   // The bypass stream frees when the draining frame ends
   assign stream_free = !bypass_active;
@@ -303,8 +346,27 @@ module tg_ibm_reader
     return WORD_CNT_W'(prefill);
   endfunction
 
-  assign info_read = stream_start.valid;
-  assign info_read_frame = stream_start.frame;
+  // The queues never chain in a grant cycle, so the two share the read port
+  assign info_read = stream_start.valid || stream_chain.valid;
+  assign info_read_frame = stream_chain.valid ? stream_chain.frame : stream_start.frame;
+
+  // Facts of a chained frame wait while the previous frame still leaves
+  assign load_next = stream_chained_q[load_stream_q] && !(out_last && (out_pick == load_stream_q));
+
+  // Header facts of a started or chained frame
+  tg_meta_t load_meta;
+
+  always_comb begin
+    load_meta = '0;
+    load_meta.cut = load_cut_q;
+    load_meta.src_speed = info_read_data.speed;
+    load_meta.sof_cycle = info_read_data.sof_cycle;
+    load_meta.prefill_words =
+        prefill_words(info_read_data.speed, load_fast_q, load_cpu_q, info_read_data.mtu_words);
+    load_meta.untag_map = info_read_data.untag_map;
+    load_meta.cpu_reason = info_read_data.cpu_reason;
+    load_meta.vid = info_read_data.vid;
+  end
 
   // Stream state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,12 +375,18 @@ module tg_ibm_reader
       stream_empty_q <= '0;
       stream_issued_last_q <= '0;
       stream_cpu_q <= '0;
+      stream_voq_q <= '0;
+      stream_chained_q <= '0;
       for (int stream = 0; stream < READ_STREAMS; stream++) begin
         stream_frame_q[stream] <= '0;
-        stream_map_q[stream]   <= '0;
-        stream_meta_q[stream]  <= '0;
-        stream_word_q[stream]  <= '0;
-        stream_page_q[stream]  <= '0;
+        stream_map_q[stream] <= '0;
+        stream_meta_q[stream] <= '0;
+        stream_word_q[stream] <= '0;
+        stream_page_q[stream] <= '0;
+        stream_port_q[stream] <= '0;
+        stream_read_words_q[stream] <= '0;
+        stream_out_frame_q[stream] <= '0;
+        stream_next_meta_q[stream] <= '0;
       end
       issue_rr_q <= '0;
       out_rr_q <= '0;
@@ -329,6 +397,7 @@ module tg_ibm_reader
       load_stream_q <= '0;
       load_fast_q <= 1'b0;
       load_cpu_q <= 1'b0;
+      load_cut_q <= 1'b0;
     end else begin
       issue_valid_q <= issue_any;
       if (issue_any) begin
@@ -337,6 +406,9 @@ module tg_ibm_reader
         issue_rr_q <= stream_after(issue_pick, 1);
         stream_word_q[issue_pick] <= issue_word + WORD_CNT_W'(1);
         stream_page_q[issue_pick] <= issue_page;
+        if (stream_read_words_q[issue_pick] != CHAIN_COUNT_W'(CHAIN_WORDS)) begin
+          stream_read_words_q[issue_pick] <= stream_read_words_q[issue_pick] + 1'b1;
+        end
         if (issue_beat.eop) begin
           stream_issued_last_q[issue_pick] <= 1'b1;
         end
@@ -344,8 +416,16 @@ module tg_ibm_reader
 
       if (out_any) begin
         out_rr_q <= stream_after(out_pick, 1);
-        if (out_last) begin
+        if (out_last && !out_keep) begin
           stream_active_q[out_pick] <= 1'b0;
+        end
+        if (out_last) begin
+          stream_chained_q[out_pick] <= 1'b0;
+          stream_out_frame_q[out_pick] <= out_chain_now ? stream_chain.frame :
+              stream_frame_q[out_pick];
+          if (stream_chained_q[out_pick] && !(load_valid_q && (load_stream_q == out_pick))) begin
+            stream_meta_q[out_pick] <= stream_next_meta_q[out_pick];
+          end
         end
       end
       if (empty_release) begin
@@ -361,25 +441,41 @@ module tg_ibm_reader
         stream_map_q[stream_start.stream] <= stream_start.port_map;
         stream_word_q[stream_start.stream] <= '0;
         stream_page_q[stream_start.stream] <= stream_start.frame;
-        stream_meta_q[stream_start.stream].cut <= stream_start.cut;
+        stream_voq_q[stream_start.stream] <= stream_start.voq;
+        stream_port_q[stream_start.stream] <= stream_start.port;
+        stream_read_words_q[stream_start.stream] <= '0;
+        stream_out_frame_q[stream_start.stream] <= stream_start.frame;
+        stream_chained_q[stream_start.stream] <= 1'b0;
+      end
+
+      // Chained frame on the issue side
+      if (stream_chain.valid) begin
+        stream_issued_last_q[stream_chain.stream] <= 1'b0;
+        stream_frame_q[stream_chain.stream] <= stream_chain.frame;
+        stream_word_q[stream_chain.stream] <= '0;
+        stream_page_q[stream_chain.stream] <= stream_chain.frame;
+        stream_chained_q[stream_chain.stream] <= !(out_last && out_chain_now);
       end
 
       // The header beat leaves two cycles after the load at the earliest
-      load_valid_q <= stream_start.valid;
+      load_valid_q <= stream_start.valid || stream_chain.valid;
       if (stream_start.valid) begin
         load_stream_q <= stream_start.stream;
         load_fast_q <= (stream_start.port_map & egress_fast_map) != '0;
         load_cpu_q <= stream_start.port_map[CPU_PORT];
+        load_cut_q <= stream_start.cut;
+      end else if (stream_chain.valid) begin
+        load_stream_q <= stream_chain.stream;
+        load_fast_q <= (stream_map_q[stream_chain.stream] & egress_fast_map) != '0;
+        load_cpu_q <= 1'b0;
+        load_cut_q <= stream_chain.cut;
       end
       if (load_valid_q) begin
-        stream_meta_q[load_stream_q].src_speed <= info_read_data.speed;
-        stream_meta_q[load_stream_q].sof_cycle <= info_read_data.sof_cycle;
-        stream_meta_q[load_stream_q].prefill_words <= prefill_words(
-            info_read_data.speed, load_fast_q, load_cpu_q, info_read_data.mtu_words
-        );
-        stream_meta_q[load_stream_q].untag_map <= info_read_data.untag_map;
-        stream_meta_q[load_stream_q].cpu_reason <= info_read_data.cpu_reason;
-        stream_meta_q[load_stream_q].vid <= info_read_data.vid;
+        if (load_next) begin
+          stream_next_meta_q[load_stream_q] <= load_meta;
+        end else begin
+          stream_meta_q[load_stream_q] <= load_meta;
+        end
       end
     end
   end

@@ -98,6 +98,7 @@ module tg_switch
   tg_fast_req_t ibm_arb_fast_req[NUM_XPORTS];
   tg_arb_req_t ibm_arb_req[NUM_XPORTS];
   tg_grant_t arb_ibm_grant[NUM_XPORTS];
+  tg_chain_t arb_ibm_chain[NUM_XPORTS];
   tg_release_t ibm_arb_release[NUM_XPORTS];
   tg_xin_t ibm_xbar_beat[NUM_XPORTS];
   logic [PAGE_CNT_W-1:0] ibm_free_pages[NUM_XPORTS];
@@ -280,6 +281,7 @@ module tg_switch
         .ibm_arb_fast_req(ibm_arb_fast_req[port]),
         .ibm_arb_req(ibm_arb_req[port]),
         .arb_ibm_grant(arb_ibm_grant[port]),
+        .arb_ibm_chain(arb_ibm_chain[port]),
         .ibm_arb_release(ibm_arb_release[port]),
         .ibm_xbar_beat(ibm_xbar_beat[port]),
         .egress_room_map(egress_room_map),
@@ -320,6 +322,7 @@ module tg_switch
       .ibm_arb_req(ibm_arb_req),
       .arb_ibm_grant(arb_ibm_grant),
       .ibm_arb_release(ibm_arb_release),
+      .arb_ibm_chain(arb_ibm_chain),
       .arb_xbar_conn(arb_xbar_conn),
       .arb_egress_launch(arb_egress_launch)
   );

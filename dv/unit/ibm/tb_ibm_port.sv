@@ -28,6 +28,7 @@ module tb_ibm_port #(
   tg_fast_req_t ibm_arb_fast_req;
   tg_arb_req_t ibm_arb_req;
   tg_grant_t arb_ibm_grant;
+  tg_chain_t arb_ibm_chain;
   tg_release_t ibm_arb_release;
   tg_xin_t ibm_xbar_beat;
   logic [NUM_XPORTS-1:0] egress_room_map;
@@ -53,6 +54,7 @@ module tb_ibm_port #(
       .ibm_arb_fast_req(ibm_arb_fast_req),
       .ibm_arb_req(ibm_arb_req),
       .arb_ibm_grant(arb_ibm_grant),
+      .arb_ibm_chain(arb_ibm_chain),
       .ibm_arb_release(ibm_arb_release),
       .ibm_xbar_beat(ibm_xbar_beat),
       .egress_room_map(egress_room_map),
@@ -1242,6 +1244,7 @@ module tb_ibm_port #(
     rx_sof_cycle = '0;
     fwd = '0;
     arb_ibm_grant = '0;
+    arb_ibm_chain = '0;
     grant_next = '0;
     tx_frame = null;
     decision_frame = null;
