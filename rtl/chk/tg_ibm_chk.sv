@@ -29,10 +29,25 @@ module tg_ibm_chk
     input logic grant_fast,
     input logic [NUM_XPORTS-1:0] grant_map,
     input logic start_valid,
+    input logic [STREAM_W-1:0] start_stream,
     input logic [1:0] bypass_unit_valid,
     input logic start_empty,
     input logic [PAGE_W-1:0] start_frame,
-    input logic [NUM_XPORTS-1:0] start_map
+    input logic [NUM_XPORTS-1:0] start_map,
+
+    // Chained copies
+    input logic chain_valid,
+    input logic [STREAM_W-1:0] chain_stream,
+    input logic [PAGE_W-1:0] chain_frame,
+    input logic chain_mc,
+    input logic [NUM_XPORTS-1:0] chain_map,
+    input logic [NUM_XPORTS-1:0] chain_uc_allow,
+    input logic [NUM_XPORTS-1:0] chain_mc_allow,
+    input logic out_valid,
+    input logic [STREAM_W-1:0] out_stream,
+    input logic out_eop,
+    input logic release_valid,
+    input logic [STREAM_W-1:0] release_stream
 );
 
   localparam int unsigned SEQ_W = 8;
@@ -85,6 +100,11 @@ module tg_ibm_chk
       launch_map   = start_map;
       launch_seq   = frame_seq_q[start_frame];
       launch_class = frame_class_q[start_frame];
+    end else if (chain_valid) begin
+      launch_valid = 1'b1;
+      launch_map   = chain_map;
+      launch_seq   = frame_seq_q[chain_frame];
+      launch_class = frame_class_q[chain_frame];
     end
   end
 
@@ -161,6 +181,64 @@ module tg_ibm_chk
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) order_ok);
 
+  // Chained copies. A read stream owes the frames it has started or been
+  // chained and not yet ended. It is chained only while it owes its current
+  // frame, never beside a grant and only to egresses the arbiter left open,
+  // and it is released only once it owes nothing.
+  logic [1:0] owed_q[READ_STREAMS];
+  logic [READ_STREAMS-1:0] owed_one;
+  logic [READ_STREAMS-1:0] release_whole;
+
+  always_comb begin
+    for (int stream = 0; stream < READ_STREAMS; stream++) begin
+      logic ends;
+      ends = out_valid && out_eop && (out_stream == STREAM_W'(stream));
+      owed_one[stream] = owed_q[stream] == 2'd1;
+      release_whole[stream] = !(release_valid && (release_stream == STREAM_W'(stream))) ||
+          (owed_q[stream] == 2'd0) ||
+          (owed_one[stream] && ends && !(chain_valid && (chain_stream == STREAM_W'(stream))));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < READ_STREAMS; stream++) begin
+        owed_q[stream] <= '0;
+      end
+    end else begin
+      for (int stream = 0; stream < READ_STREAMS; stream++) begin
+        logic [1:0] owed;
+        owed = owed_q[stream];
+        if (start_valid && (start_stream == STREAM_W'(stream))) begin
+          owed = start_empty ? 2'd0 : 2'd1;
+        end
+        if (chain_valid && (chain_stream == STREAM_W'(stream))) begin
+          owed = owed + 2'd1;
+        end
+        if (out_valid && out_eop && (out_stream == STREAM_W'(stream))) begin
+          owed = owed - 2'd1;
+        end
+        owed_q[stream] <= owed;
+      end
+    end
+  end
+
+  a_chain_owes_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chain_valid || (int'(chain_stream) < READ_STREAMS && owed_one[chain_stream]));
+  a_chain_not_with_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chain_valid && grant_valid));
+  a_chain_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chain_valid || ((chain_map != '0) &&
+      ((chain_map & ~(chain_mc ? chain_mc_allow : chain_uc_allow)) == '0)));
+  a_chain_unicast_one_egress :
+  assert property (@(posedge clk) disable iff (!rst_n) !chain_valid || chain_mc || $onehot(
+      chain_map
+  ));
+  a_release_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) &release_whole);
+
   // The two bypass units take alternate frames and never share a cycle
   a_bypass_units_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(&bypass_unit_valid));
@@ -189,7 +267,20 @@ bind tg_ibm tg_ibm_chk u_ibm_chk (
     .grant_fast(arb_ibm_grant.fast),
     .grant_map(arb_ibm_grant.port_map),
     .start_valid(stream_start.valid),
+    .start_stream(stream_start.stream),
     .start_empty(stream_start.empty),
     .start_frame(stream_start.frame),
-    .start_map(stream_start.port_map)
+    .start_map(stream_start.port_map),
+    .chain_valid(stream_chain.valid),
+    .chain_stream(stream_chain.stream),
+    .chain_frame(stream_chain.frame),
+    .chain_mc(stream_chain.mc),
+    .chain_map(stream_chain.port_map),
+    .chain_uc_allow(arb_ibm_chain.uc_map),
+    .chain_mc_allow(arb_ibm_chain.mc_map),
+    .out_valid(ibm_xbar_beat.valid),
+    .out_stream(ibm_xbar_beat.stream),
+    .out_eop(ibm_xbar_beat.beat.eop),
+    .release_valid(ibm_arb_release.valid),
+    .release_stream(ibm_arb_release.stream)
 );
