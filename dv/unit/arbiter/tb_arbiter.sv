@@ -21,6 +21,7 @@ module tb_arbiter;
   tg_arb_req_t ibm_arb_req[N];
   tg_grant_t arb_ibm_grant[N];
   tg_release_t ibm_arb_release[N];
+  tg_chain_t arb_ibm_chain[N];
   tg_xconn_t arb_xbar_conn[N];
   tg_launch_t arb_egress_launch[N];
 
@@ -35,6 +36,7 @@ module tb_arbiter;
       .ibm_arb_req(ibm_arb_req),
       .arb_ibm_grant(arb_ibm_grant),
       .ibm_arb_release(ibm_arb_release),
+      .arb_ibm_chain(arb_ibm_chain),
       .arb_xbar_conn(arb_xbar_conn),
       .arb_egress_launch(arb_egress_launch)
   );
@@ -679,6 +681,53 @@ module tb_arbiter;
     end
   end
 
+  // Chain map, against the rule worked out here from the inputs of the cycle
+  // before: open while no other ingress requests the egress, the ingress's
+  // head of the other class does not, and no reservation of the ingress is
+  // for another copy
+  tg_chain_t chain_expect[N];
+  bit chain_expect_valid;
+  int chain_open_seen;
+  int chain_shut_seen;
+
+  always @(posedge clk) begin
+    #2;
+    if (!model_on) begin
+      chain_expect_valid = 1'b0;
+    end else begin
+      if (chain_expect_valid) begin
+        for (int i = 0; i < n_ports; i++) begin
+          if (arb_ibm_chain[i] != chain_expect[i]) begin
+            fail($sformatf(
+                 "chain map of %0d is %h, expected %h", i, arb_ibm_chain[i], chain_expect[i]));
+          end
+          for (int e = 0; e < n_ports; e++) begin
+            if (ibm_arb_req[i].uc_req[e] && chain_expect[i].uc_map[e]) chain_open_seen++;
+            if (ibm_arb_req[i].uc_req[e] && !chain_expect[i].uc_map[e]) chain_shut_seen++;
+          end
+        end
+      end
+      for (int i = 0; i < n_ports; i++) begin
+        for (int e = 0; e < n_ports; e++) begin
+          bit other;
+          bit open;
+          bit here;
+          other = 1'b0;
+          for (int j = 0; j < n_ports; j++) begin
+            if (j != i && (ibm_arb_req[j].uc_req[e] || ibm_arb_req[j].mc_req[e])) other = 1'b1;
+          end
+          open = dut.enable_map_q[i] && dut.enable_map_q[e] && e != int'(CPU_PORT) && !other;
+          here = dut.reserve_valid_q[i] && dut.reserve_map_q[i][e];
+          chain_expect[i].uc_map[e] = open && !ibm_arb_req[i].mc_req[e] &&
+              (!dut.reserve_valid_q[i] || (here && !dut.reserve_mc_q[i]));
+          chain_expect[i].mc_map[e] = open && !ibm_arb_req[i].uc_req[e] &&
+              (!dut.reserve_valid_q[i] || (here && dut.reserve_mc_q[i]));
+        end
+      end
+      chain_expect_valid = 1'b1;
+    end
+  end
+
   task automatic step();
     @(stepped);
   endtask
@@ -774,6 +823,8 @@ module tb_arbiter;
     gap_max = 0;
     gap_count = 0;
     max_head_wait = 0;
+    chain_open_seen = 0;
+    chain_shut_seen = 0;
     normal_grants = 0;
     fast_grants = 0;
     for (int k = 0; k < 4; k++) gap_hist[k] = 0;
@@ -852,6 +903,12 @@ module tb_arbiter;
              gap_count, gap_max);
     $display("arbiter: gaps of 0, 1, 2, 3+ idle cycles: %0d %0d %0d %0d", gap_hist[0], gap_hist[1],
              gap_hist[2], gap_hist[3]);
+    $display("arbiter: chain map checked every cycle, %0d requests with it open, %0d shut",
+             chain_open_seen, chain_shut_seen);
+    if (chain_open_seen == 0 || chain_shut_seen == 0) begin
+      fail("chain map never seen both open and shut for a requested egress");
+      failed++;
+    end
     $display("arbiter: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) $fatal(1, "arbiter: %0d errors", errors);
     $finish;
