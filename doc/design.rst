@@ -420,7 +420,8 @@ admitted only while the line rates of the ingress's active read streams add up
 to at most 37.5 Gb/s, which leaves room for header beats and bank conflicts.
 The fast path is never refused for this budget, and a stream to the CPU
 reserves nothing, so the reader sends it only in cycles in which no other
-stream has a beat ready.
+stream has a beat ready. A read stream that has read its frame can go on with
+the next head of its queue without a release (see `Chained reads`_).
 
 Prefill
 ~~~~~~~
@@ -528,16 +529,6 @@ cycle on. The read budget of an ingress is counted in units of 2.5 Gb/s: 15
 units in all, 4 for a 10G stream and 10 for a 25G stream. A stream is freed
 and its rate returned in the cycle after its release.
 
-A queue served one copy at a time costs about seven cycles a copy on top of its
-beats: three from the grant to the header beat, and four from the release to
-the next grant, because the rate comes back a cycle after the release and the
-request and grant stages each register it. The budget allows one 25G read
-stream per ingress, so a backlog of 64-byte copies to one 25G egress drains at
-about one copy in 13 cycles, below the line rate of one in 8.66. Back-to-back
-frames from one ingress to one egress build such a backlog, because from the
-second frame on the egress still holds the previous copy when the next one is
-decided. It is listed among the known issues.
-
 The fast path works in the cycle the lookup result appears. Every egress in the
 frame's map that runs at the ingress speed, is idle (no connection, no grant in
 flight, FIFO, editor and framer empty) and has no other requester in that
@@ -556,6 +547,74 @@ cycle after the next strobe, which sends an idle word. The egress registers its
 idle flag, so the arbiter sees it one cycle later again, in cycle ``T + 2``.
 The framer needs the four lanes so that a bypass frame launched in lane 8 at
 its launch strobe never shortens the gap below the deficit idle count allows.
+
+Chained reads
+~~~~~~~~~~~~~
+
+A queue served one copy per grant costs about seven cycles a copy on top of its
+beats: three from the grant to the header beat, and four from the release to
+the next grant, because the rate comes back a cycle after the release and the
+request and grant stages each register it. The budget allows one 25G read
+stream per ingress, so a backlog of 64-byte copies to one 25G egress would
+drain at about one copy in 13 cycles, below the line rate of one in 8.66.
+Back-to-back frames from one ingress to one egress build such a backlog,
+because from the second frame on the egress still holds the previous copy when
+the next one is decided.
+
+So a read stream goes on with the next head of the queue it serves, without a
+new round. From the cycle in which a stream has issued the last read of its
+frame until the cycle in which that frame's end beat leaves, the queues may
+hand it the head of the same queue. The stream keeps its number, egresses,
+connection and budget, sends no release, and reads the new frame from the next
+cycle on. The head's first page is the frame's own number, and the queue head
+already points at it because the previous copy was popped at its grant, so
+nothing has to be looked up first. The header facts of the chained frame come
+from the frame RAM a cycle later and wait in a second register until the end
+beat of the previous frame has left, which keeps the two frames' sideband
+apart while both are in the prefetch FIFO.
+
+A head is chained onto a stream when all of these hold:
+
+* it is eligible now, by the same test as its request (the registered request
+  lags a pop by a cycle);
+* for a unicast stream it is the head of the stream's own VOQ, and for a
+  multicast stream it is the multicast head with a ready copy for every egress
+  of the stream, which then leave its residual map as they would at a grant;
+* the arbiter's registered chain map (``arb_ibm_chain``) has that egress open
+  for that class. It is open while no other ingress requests the egress, the
+  ingress's own head of the other class does not request it, and the ingress
+  holds no reservation for another copy. The requests are the buffer
+  managers' own, before any masking, so an ingress that wants the egress stops
+  the chain even while it has no free stream;
+* the stream has read fewer than ``CHAIN_WORDS`` (64) words since its grant;
+* no grant reaches the ingress in that cycle, because the grant owns the frame
+  RAM read then.
+
+One head is chained a cycle, and streams to the CPU never chain. Order holds
+because a chained copy is the head that the next grant of the same queue would
+have taken. The bound checker in ``tg_ibm_chk`` counts the frames each stream
+owes and asserts that a stream is chained only while it owes its current
+frame, only to egresses the chain map has open and never beside a grant, and
+that it is released only once it owes nothing. Chained copies also go through
+its order check.
+
+A chained 64-byte copy costs five beats, and the reader issues one word a
+cycle, losing a cycle now and then to the writer's bank. A stream carries up to
+13 such copies, the granted one and 12 chained, before its 64 words run out,
+and then goes back to the arbiter, which costs about seven cycles. That is 13
+copies in about 80 cycles against 113 at the line rate. The words read ahead
+wait in the egress FIFO (512 words) and cover the round. For longer frames the
+round is a smaller share of the copy, and a 1,518-byte copy is read in about 96
+cycles against 158 at the line rate.
+
+Chaining adds no grant and no round, so the counts of the service bound hold
+as they are. It lengthens ``X``, the time from a grant to the release of its
+stream, by at most 63 words at the egress's line rate, because no copy is
+chained once a stream has read 64 words. The chain map is two register stages
+behind a new request, so a competing ingress can see at most one more copy
+chained before the stream ends. With frames of up to 1,518 bytes and a 10G
+egress, up to 63 words of earlier copies can go ahead of a full-size one, and
+``X`` grows from about 400 to about 660 cycles.
 
 Reservation
 ~~~~~~~~~~~
