@@ -699,9 +699,10 @@ waiting copy to an Ethernet egress is granted
 
 In cycles, with ``X`` the longest time from any grant to the release of its
 stream, a copy is granted within ``2P (A + X + N (X + N (2N + 8)))``
-cycles. For 1,518-byte frames with a 10G egress ``X`` is about 400 cycles,
-which gives 6,036,096 cycles in the 32-port build and 22,864 in the 4-port
-build. This is the worst case of the argument in the design document, far
+cycles. A stream can carry further copies of the same queue without a grant
+while it has read fewer than 64 words, so with frames of up to 1,518 bytes and
+a 10G egress ``X`` is about 660 cycles, which gives 6,601,856 cycles in the
+32-port build and 35,344 in the 4-port build. This is the worst case of the argument in the design document, far
 above a usual wait.
 
 Copies to the CPU egress have no service bound. Their grant waits for room for
