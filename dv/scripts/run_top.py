@@ -42,6 +42,8 @@ CASES += ("ptp_general", "port_disable_rx", "bad_fcs_fast_phases", "ptp_sync_rat
 CASES += ("fastpath_streams_busy", "idle_egress_edge", "multicast_mixed_speed",
           "learning_rate", "rx_commit_boundary", "cpu_egress_load", "reserved_head_busy",
           "fastpath_collide", "fastpath_meets_queued")
+# One queue at line rate
+CASES += ("burst_rate",)
 
 
 def source_digest(root, file_list):
