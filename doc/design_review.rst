@@ -17,7 +17,8 @@ port, worked through from the specification, the interface specification and
 the design notes alone. Row 31 stands as a
 written departure, and rows 31 to 34 are in the README's known issues.
 Rows 35 and 36 were open faults of the lookup, now fixed, and their fixes have
-not had a review of their own.
+not had a review of their own. Row 37 was an open fault of the buffer manager,
+now fixed, and its fix has not had a review of its own either.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -409,6 +410,18 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - The receive MAC queues the settings of the cycle before /S/ with each
        header and hands them on with the frame.
      - not covered yet
+   * - 37
+     - Back-to-back 64-byte frames at 25G from one ingress to one egress are
+       queued from the second frame on, because the egress still holds the
+       previous copy when each is decided. The buffer served one copy per
+       grant, about 13 cycles a copy against 8.66 at the line rate, so about
+       29% of a long burst was dropped at admission.
+     - high
+     - A read stream that has read its copy takes the next head of the same
+       queue without a release or a new round, while the arbiter's chain map
+       shows no other request for the egress and the stream has read fewer
+       than 64 words since its grant.
+     - top-level cases ``ptp_sync_rate`` (plain burst) and ``burst_rate``
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
