@@ -176,7 +176,6 @@ module tg_ibm_queues
   logic take_mc;
   logic [NUM_XPORTS-1:0] take_map;
   logic [QUEUE_W-1:0] take_queue;
-  logic [PAGE_W-1:0] take_frame;
   logic [NUM_XPORTS-1:0] take_residual_next;
   logic take_pop;
   logic take_mc_keep;
@@ -227,19 +226,21 @@ module tg_ibm_queues
   logic [STREAM_W-1:0] chain_pick;
   logic [QUEUE_W-1:0] chain_queue;
 
+  // A unicast stream's map is its one egress
+  localparam logic [NUM_XPORTS-1:0] CPU_BIT = NUM_XPORTS'(1) << CPU_PORT;
+
   always_comb begin
     for (int stream = 0; stream < READ_STREAMS; stream++) begin
       logic [NUM_XPORTS-1:0] map;
+      logic [NUM_XPORTS-1:0] ready_map;
       map = chain_map[stream];
       if (chain_mc[stream]) begin
-        chain_ready[stream] = chain_want[stream] && (map != '0) &&
-            ((map & ~(req_next.mc_req & arb_ibm_chain.mc_map)) == '0) &&
-            !drop_candidate[MC_QUEUE];
+        ready_map = req_next.mc_req & arb_ibm_chain.mc_map;
       end else begin
-        chain_ready[stream] = chain_want[stream] &&
-            arb_ibm_chain.uc_map[chain_port[stream]] && req_next.uc_req[chain_port[stream]] &&
-            (chain_port[stream] != PORT_W'(CPU_PORT));
+        ready_map = req_next.uc_req & arb_ibm_chain.uc_map & ~CPU_BIT;
       end
+      chain_ready[stream] = chain_want[stream] && (map != '0) && ((map & ~ready_map) == '0) &&
+          !(chain_mc[stream] && drop_candidate[MC_QUEUE]);
     end
     chain_pick = '0;
     for (int stream = READ_STREAMS - 1; stream >= 0; stream--) begin
@@ -266,7 +267,6 @@ module tg_ibm_queues
   assign take_mc = stream_chain.valid ? stream_chain.mc : arb_ibm_grant.mc;
   assign take_map = stream_chain.valid ? stream_chain.port_map : arb_ibm_grant.port_map;
   assign take_queue = stream_chain.valid ? chain_queue : grant_queue;
-  assign take_frame = queue_head_q[take_queue];
   assign take_residual_next = mc_head_residual & ~take_map;
   assign take_pop = take_ok && (!take_mc || (take_residual_next == '0));
   assign take_mc_keep = take_ok && take_mc && (take_residual_next != '0);
@@ -558,7 +558,8 @@ module tg_ibm_queues
         if (enqueue.valid && (enqueue.frame == PAGE_W'(frame))) begin
           refs_add = REF_W'(enqueue.cpu) + REF_W'(enqueue.voq || enqueue.mc);
         end
-        if (take_mc_keep && (take_frame == PAGE_W'(frame))) begin
+        // A copy that leaves others behind is always of the multicast head
+        if (take_mc_keep && (mc_head == PAGE_W'(frame))) begin
           refs_add = refs_add + REF_W'(1);
         end
         if (stream_end_event.valid && (stream_end_event.frame == PAGE_W'(frame))) begin
