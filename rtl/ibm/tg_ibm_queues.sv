@@ -226,7 +226,6 @@ module tg_ibm_queues
   logic [STREAM_W-1:0] chain_pick;
   logic [QUEUE_W-1:0] chain_queue;
 
-  // A unicast stream's map is its one egress
   localparam logic [NUM_XPORTS-1:0] CPU_BIT = NUM_XPORTS'(1) << CPU_PORT;
 
   always_comb begin
@@ -237,6 +236,7 @@ module tg_ibm_queues
       if (chain_mc[stream]) begin
         ready_map = req_next.mc_req & arb_ibm_chain.mc_map;
       end else begin
+        // A unicast stream's map is its one egress
         ready_map = req_next.uc_req & arb_ibm_chain.uc_map & ~CPU_BIT;
       end
       chain_ready[stream] = chain_want[stream] && (map != '0) && ((map & ~ready_map) == '0) &&
