@@ -605,7 +605,12 @@ and then goes back to the arbiter, which costs about seven cycles. That is 13
 copies in about 80 cycles against 113 at the line rate. The words read ahead
 wait in the egress FIFO (512 words) and cover the round. For longer frames the
 round is a smaller share of the copy, and a 1,518-byte copy is read in about 96
-cycles against 158 at the line rate.
+cycles against 158 at the line rate. In ``make test`` every frame of 25G
+bursts of 64, 96 and 256-byte frames from one ingress, and of 64-byte frames
+to a group of two egresses, leaves with mean gaps of 11.99 to 12.00 bytes
+(cases ``ptp_sync_rate`` and ``burst_rate``). A chained copy carries the
+prefill of its own frame, worked out as at a grant, so the prefill rule is
+unchanged.
 
 Chaining adds no grant and no round, so the counts of the service bound hold
 as they are. It lengthens ``X``, the time from a grant to the release of its
