@@ -44,6 +44,8 @@ CASES += ("fastpath_streams_busy", "idle_egress_edge", "multicast_mixed_speed",
           "fastpath_collide", "fastpath_meets_queued")
 # PTP at 25G egresses, runts at every strobe phase and transmit settings at departure
 CASES += ("runt_phases_25g", "ptp_sync_lane0_25g", "ptp_stored_udp_25g", "tx_commit_sweep")
+# One queue at line rate
+CASES += ("burst_rate",)
 
 
 def source_digest(root, file_list):
