@@ -35,6 +35,7 @@ module tg_arb_request
     output logic [NUM_XPORTS-1:0] reserve_map_q  [NUM_XPORTS],
     output logic [NUM_XPORTS-1:0] reserve_fast,
     output logic [NUM_XPORTS-1:0] reserve_ok,
+    output logic [NUM_XPORTS-1:0] reserve_ready_q,
     output logic [NUM_XPORTS-1:0] watch_valid_q,
     output logic [NUM_XPORTS-1:0] watch_start
 );
@@ -139,6 +140,7 @@ module tg_arb_request
     logic granted;
     logic still_wanted;
     logic watch_end;
+    logic reserve_request;
 
     assign line_uc = ibm_arb_req[i].uc_req[NUM_PORTS-1:0] & enable_map_q[NUM_PORTS-1:0];
     assign line_mc = ibm_arb_req[i].mc_req[NUM_PORTS-1:0] & enable_map_q[NUM_PORTS-1:0];
@@ -184,6 +186,21 @@ module tg_arb_request
         ((reserve_map_q[i] & enable_map_q &
           (reserve_mc_q[i] ? ibm_arb_req[i].mc_req : ibm_arb_req[i].uc_req)) != '0);
     assign watch_end = watch_valid_q[i] && (granted || !still_wanted);
+
+    // The reserved copy is ready once its request has been masked with the
+    // reservation in force. A request masked the cycle before the reservation
+    // was checked only against the plain rules, and an accept of another copy
+    // in that cycle may have taken the stream or budget it needs.
+    assign reserve_request = (reserve_map_q[i] &
+                              (reserve_mc_q[i] ? req_mc_d[i] : req_uc_d[i])) != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reserve_ready_q[i] <= 1'b0;
+      end else begin
+        reserve_ready_q[i] <= reserve_valid_q[i] && reserve_ok[i] && reserve_request && !watch_end;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

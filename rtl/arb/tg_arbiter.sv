@@ -162,6 +162,7 @@ module tg_arbiter
       .reserve_map_q(reserve_map_q),
       .reserve_fast(reserve_fast),
       .reserve_ok(reserve_ok),
+      .reserve_ready_q(reserve_ready),
       .watch_valid_q(watch_valid_q),
       .watch_start(watch_start)
   );
@@ -213,14 +214,6 @@ module tg_arbiter
       .accept_cpu(accept_cpu),
       .accept_map(accept_map)
   );
-
-  // The reserved copy holds a stream and budget, and requests
-  always_comb begin
-    for (int i = 0; i < NUM_XPORTS; i++) begin
-      reserve_ready[i] = reserve_valid_q[i] &&
-          ((reserve_map_q[i] & (reserve_mc_q[i] ? req_mc_q[i] : req_uc_q[i])) != '0);
-    end
-  end
 
   // Commit per ingress, fast path first
   always_comb begin
