@@ -398,8 +398,9 @@ module tb_arbiter;
             mask_enable[i];
       end
 
-      // Phase in which the reserved copy holds its stream and budget
-      ready = r_valid[i] &&
+      // Phase in which the reserved copy holds its stream and budget, from
+      // the first request masked with the reservation in force
+      ready = r_valid[i] && h_r_valid[prev][i] && h_r_ok[prev][i] &&
           (r_mc[i] ? h_req_mc[prev][i][r_egress[i]] : h_req_uc[prev][i][r_egress[i]]);
       r_phase[i] = r_valid[i] && (r_phase[i] || ready);
       if (!r_phase[i]) r_passes[i] = 0;
