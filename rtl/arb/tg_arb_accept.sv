@@ -67,6 +67,7 @@ module tg_arb_accept
     logic take_mc;
     logic take_fast;
     logic take_reserved;
+    logic reserve_lost;
 
     tg_rr_pick #(
         .WIDTH(NUM_XPORTS)
@@ -114,11 +115,14 @@ module tg_arb_accept
         accept_mc[i] = 1'b0;
         accept_rate_fast[i] = (uc_pick[i] & speed_map_q) != '0;
       end
-      accept_cpu[i]   = !accept_mc[i] && chosen_map[CPU_PORT];
+      accept_cpu[i] = !accept_mc[i] && chosen_map[CPU_PORT];
 
-      // Fast path wins conflicts
-      accept_map[i]   = chosen_map & ~fast_taken;
-      accept_valid[i] = (accept_map[i] != '0) && !fast_grant[i];
+      // Fast path wins conflicts. Where it takes the reserved egress, the
+      // rest of a reserved multicast set is dropped too, because taking it
+      // would spend the stream and budget held for the reserved copy.
+      reserve_lost = take_reserved && ((reserve_map_q[i] & fast_taken) != '0);
+      accept_map[i] = chosen_map & ~fast_taken;
+      accept_valid[i] = (accept_map[i] != '0) && !fast_grant[i] && !reserve_lost;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
