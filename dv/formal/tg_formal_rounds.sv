@@ -18,7 +18,19 @@ module tg_formal_rounds
     input logic [NUM_XPORTS-1:0] reserve_valid_q,
     input logic [NUM_XPORTS-1:0] reserve_mc_q,
     input logic [NUM_XPORTS-1:0] reserve_map_q[NUM_XPORTS],
-    input logic [NUM_XPORTS-1:0] reserve_ready
+    input logic [NUM_XPORTS-1:0] reserve_ok,
+    input logic [NUM_XPORTS-1:0] reserve_ready,
+
+    // Arbiter state for the strengthening of the egress share
+    input logic [NUM_XPORTS-1:0] req_uc_q[NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] req_mc_q[NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] grant_q[NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] grant_any_q,
+    input logic [NUM_XPORTS-1:0] grant_held_q,
+    input logic [NUM_XPORTS-1:0] egress_busy_q,
+    input logic [STREAMS-1:0] stream_busy_q[NUM_XPORTS],
+    input logic [RATE_W-1:0] stream_rate_q[NUM_XPORTS][STREAMS],
+    input logic [RATE_W-1:0] ingress_rate_q[NUM_XPORTS]
 );
 
   localparam int unsigned ROUND_BOUND = 2 * NUM_PORTS;
@@ -144,6 +156,119 @@ module tg_formal_rounds
     end
   end
 
+  // Strengthening of the egress share. Once the reserved copy is ready it
+  // keeps its stream, budget and request, so after its first cycle its
+  // request stands in the grant stage, and after its second the fast path
+  // can no longer take the egress. Every normal grant of the egress to
+  // another ingress then moves the egress pointer nearer to the copy's
+  // ingress. The passes counted, the grant now visible, the pointer's
+  // distance to the ingress (or N - 1 in the first ready cycle, whose grant
+  // was picked before the copy asked) and one for a fast grant still
+  // possible never add up to more than N while the copy waits.
+  localparam logic [PORT_W-1:0] LAST_PORT = PORT_W'(NUM_XPORTS - 1);
+
+  logic [PORT_W-1:0] egress_pointer[NUM_XPORTS];
+  logic [PORT_W-1:0] egress_pick[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] granted_any;
+  logic [NUM_XPORTS-1:0] fast_possible;
+  logic ready_last_q[CLASSES][NUM_XPORTS][NUM_PORTS];
+
+  function automatic logic [PORT_W-1:0] distance(input logic [PORT_W-1:0] from,
+                                                 input logic [PORT_W-1:0] to);
+    return (to >= from) ? to - from : to + PORT_W'(NUM_XPORTS) - from;
+  endfunction
+
+  always_comb begin
+    for (int e = 0; e < NUM_XPORTS; e++) begin
+      egress_pointer[e] = u_grant.grant_pointer_q[e];
+      egress_pick[e] = u_grant.grant_index_q[e];
+      granted_any[e] = 1'b0;
+      for (int i = 0; i < NUM_XPORTS; i++) begin
+        if (arb_ibm_grant[i].valid && arb_ibm_grant[i].port_map[e]) begin
+          granted_any[e] = 1'b1;
+        end
+      end
+      // Now, or next cycle once a release frees the egress
+      fast_possible[e] = (!egress_busy_q[e] && !grant_held_q[e]) ||
+          (!grant_any_q[e] && !granted_any[e]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int i = 0; i < NUM_XPORTS; i++) begin
+        for (int e = 0; e < NUM_PORTS; e++) begin
+          ready_last_q[c][i][e] <= rst_n && ready[c][i][e];
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_XPORTS; e++) begin : g_pick
+    always_comb begin
+      if (rst_n) begin
+        round_egress_state_pointer :
+        assert (egress_pointer[e] <= LAST_PORT && egress_pick[e] <= LAST_PORT);
+        round_egress_state_pick :
+        assert (grant_q[e] == (grant_any_q[e] ? NUM_XPORTS'(1) << egress_pick[e] : '0));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_rate
+    always_comb begin
+      logic [RATE_W+1:0] rate_sum;
+      rate_sum = '0;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (stream_busy_q[i][s]) begin
+          rate_sum = rate_sum + (RATE_W + 2)'(stream_rate_q[i][s]);
+        end
+      end
+      if (rst_n) begin
+        round_egress_state_rate :
+        assert (rate_sum == (RATE_W + 2)'(ingress_rate_q[i]) &&
+                ingress_rate_q[i] <= READ_BUDGET &&
+                stream_rate_q[i][BYPASS_STREAM] == '0);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_share
+    for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_ingress
+      for (genvar e = 0; e < NUM_PORTS; e++) begin : g_egress
+        logic requested;
+        logic [PORT_W-1:0] pointer_distance;
+        logic [PORT_W-1:0] pick_distance;
+        logic [COUNT_W+2:0] share_sum;
+
+        assign requested = (c == 0) ? req_uc_q[i][e] : req_mc_q[i][e];
+        assign pointer_distance = distance(egress_pointer[e], PORT_W'(i));
+        assign pick_distance = distance(egress_pointer[e], egress_pick[e]);
+
+        always_comb begin
+          share_sum = (COUNT_W + 3)'(passes_q[c][i][e]) + (COUNT_W + 3)'(granted_other[i][e]) +
+              (COUNT_W + 3)'(fast_possible[e]) +
+              (ready_last_q[c][i][e] ? (COUNT_W + 3)'(pointer_distance) :
+                                       (COUNT_W + 3)'(NUM_XPORTS - 1));
+          if (rst_n) begin
+            round_egress_state_ready :
+            assert (!ready[c][i][e] || (reserve_valid_q[i] && requested &&
+                                        (reserve_ok[i] || granted[c][i][e])));
+            round_egress_state_held : assert (!held_q[c][i][e] || ready[c][i][e]);
+            round_egress_state_last : assert (!held_q[c][i][e] || ready_last_q[c][i][e]);
+            round_egress_state_idle : assert (held_q[c][i][e] || passes_q[c][i][e] == '0);
+            round_egress_state_asked : assert (!ready_last_q[c][i][e] || grant_any_q[e]);
+            round_egress_state_order :
+            assert (!ready_last_q[c][i][e] || egress_busy_q[e] ||
+                    pick_distance <= pointer_distance);
+            round_egress_state_potential :
+            assert (!ready[c][i][e] || granted[c][i][e] || share_sum <= (COUNT_W + 3)'(PASS_BOUND));
+          end
+        end
+      end
+    end
+  end
+
 endmodule
 
 bind tg_arbiter tg_formal_rounds u_formal_rounds (
@@ -156,5 +281,15 @@ bind tg_arbiter tg_formal_rounds u_formal_rounds (
     .reserve_valid_q(reserve_valid_q),
     .reserve_mc_q(reserve_mc_q),
     .reserve_map_q(reserve_map_q),
-    .reserve_ready(reserve_ready)
+    .reserve_ok(reserve_ok),
+    .reserve_ready(reserve_ready),
+    .req_uc_q(req_uc_q),
+    .req_mc_q(req_mc_q),
+    .grant_q(grant_q),
+    .grant_any_q(grant_any_q),
+    .grant_held_q(grant_held_q),
+    .egress_busy_q(egress_busy_q),
+    .stream_busy_q(stream_busy_q),
+    .stream_rate_q(stream_rate_q),
+    .ingress_rate_q(ingress_rate_q)
 );
