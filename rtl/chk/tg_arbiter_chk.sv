@@ -311,6 +311,15 @@ module tg_arbiter_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         watch_valid_q[i] && watch_age_q[i] > WATCH_W'(RESERVE_AGE) |-> reserve_valid_q[i]);
 
+    // A ready reservation keeps its stream, budget and request until it
+    // ends. A speed change may take the budget away, so it is left out.
+    a_ready_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n) reserve_ready[i] |-> reserve_valid_q[i]);
+    a_ready_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) reserve_ready[i] && $stable(
+        speed_map_q
+    ) |=> reserve_ready[i] || !reserve_valid_q[i]);
+
     // Round bound per copy, and the egress bound of a reserved copy
     for (genvar c = 0; c < CLASSES; c++) begin : g_class
       a_round_bound :
