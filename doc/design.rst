@@ -594,6 +594,16 @@ starts at that ingress. When two of the 10G streams have ended the head fits,
 holds the next free stream, and is granted as soon as its egress comes round
 to it.
 
+The reservation is ready (``reserve_ready``) from the cycle after the reserved
+copy's request is first masked with the reservation in force. A request
+registered just before the reservation was made was checked only against the
+plain rules, and another copy accepted in that cycle may have taken the stream
+or budget that the reserved copy needs. From then on the reservation keeps its
+stream, budget and request until its grant. A reserved multicast set is taken
+whole or not at all. If the fast path takes the reserved egress in the cycle
+of the accept, the rest of the set waits, because taking it alone would spend
+the reserved stream and budget on copies other than the reserved one.
+
 Why the bound holds
 ~~~~~~~~~~~~~~~~~~~
 
@@ -606,8 +616,8 @@ within ``2P`` rounds of its ingress.
 
 Once reserved, the copy gets the next stream that frees and keeps it, with its
 budget, because nothing else at the ingress may take the last stream or the
-reserved rate. From the cycle its masked request is registered, its request
-to ``e`` stands in every cycle. Each normal grant of ``e`` moves the pointer of
+reserved rate. From the cycle its reservation is ready, its request to ``e``
+stands in every cycle. Each normal grant of ``e`` moves the pointer of
 ``e`` past the ingress it went to, so every other ingress is passed at most
 once before ``i``. The one grant that may have been picked before ``i``
 asked goes to an ingress that is then passed, so the normal grants to others
@@ -625,11 +635,12 @@ grants and alternates with multicast, and an ingress that runs out of streams
 drops its request, so we take ``2N + 8`` cycles per ingress and at most ``N``
 ingresses in turn. This gives ``2P (RESERVE_AGE + X + N (X + N (2N + 8)))``
 cycles.
-That figure rests on the accept argument and is not proved, while the counts
-of rounds and grants are asserted by the bound checker ``tg_arbiter_chk`` in
-every simulation, together with checks that an ingress with a requesting copy
-always watches one and that a watched copy is reserved once it has waited
-long enough.
+That figure rests on the accept argument and is not proved. The counts of
+rounds and grants are proved on the 4-port build (see `Proofs`_) and asserted
+by the bound checker ``tg_arbiter_chk`` in every simulation, together with
+checks that an ingress with a requesting copy always watches one, that a
+watched copy is reserved once it has waited long enough, and that a ready
+reservation stays ready until it ends while the speed map holds still.
 
 The CPU egress is served one frame at a time, and only when the CPU egress FIFO
 has room for the whole frame, so a slow CPU never holds a crossbar input.
@@ -1074,8 +1085,7 @@ failure.
    * - a queue head is granted within the bound of rounds in the interface
        specification
      - ``round_*`` (``tg_formal_rounds``, bound in the arbiter)
-     - rounds proved, egress share failed at step 29 (known issue), both on
-       the arbiter alone
+     - both shares proved by induction on the arbiter alone
      - ``tg_arbiter_chk`` (``a_round_bound``, ``a_egress_bound``)
 
 A page is owned from the pop that takes it off the free list to the push that
@@ -1120,9 +1130,33 @@ fast path included. The first half is proved by induction with one more
 assertion, that the watches counted plus the distance from the ingress's slot
 pointer to the copy's own slot stay below 8 until the copy is watched. Every
 watch of another slot moves the pointer at least one slot nearer, which is why
-this holds. The second half fails at step 29, with the egress granted to other
-ingresses 6 times after a reservation that was ready for one cycle and then
-lost its stream. This is listed as a known issue.
+this holds.
+
+The second half is proved by induction with the ``round_egress_state_*``
+assertions, which follow the argument of `Why the bound holds`_. A ready
+reservation keeps its stream, budget and request until its grant, so the
+waiting ingress asks in the grant stage from the reservation's second cycle,
+and from its third the fast path cannot take the egress. While the egress is
+free, its registered pick lies between its pointer and the waiting ingress.
+The sum of the passes counted, a grant of the egress to another ingress now
+visible, one for a fast grant that can still come, and the distance from the
+egress pointer to the waiting ingress never exceeds 5. In the first ready
+cycle the distance is counted as 4, because the grant standing then was
+picked before the copy asked. The induction also uses the exclusive-egress
+assertions and the read budget's bookkeeping (the rate of an ingress is the
+sum of the rates of its busy streams). The proof runs to depth 4.
+
+This proof found two faults, which the arbiter no longer has. The ready flag
+was once set by any registered request of the reserved copy, including one
+masked the cycle before the reservation took hold, when another copy of the
+ingress could be accepted in the same cycle and take the budget. The
+counterexample had a reservation ready for one cycle and its egress granted to
+other ingresses 6 times. And where the fast path took the reserved egress in
+the cycle that the reserved multicast set was accepted, the rest of the set
+was accepted on its own and spent the reserved stream and budget. The first
+was a failure of the bounded check at step 29. The second was found as a
+failure of the induction step and was not reached by a bounded check of the
+earlier arbiter within 21 steps.
 
 The arbiter harness takes two rules of the buffer managers for granted
 (``tg_formal_arb_env``): a stream is never released in the cycle of its grant,
@@ -1210,8 +1244,7 @@ design as it is.
 Depth and reach
 ^^^^^^^^^^^^^^^
 
-The proofs on the arbiter alone are unbounded, apart from its egress share of
-the round bound, which is checked to 32 steps. The switch harness keeps only 32
+The proofs on the arbiter alone are unbounded. The switch harness keeps only 32
 rows of the egress FIFO and its state is far too large for induction, so its
 proofs are bounded, run with ABC's ``bmc3``.
 
@@ -1255,10 +1288,6 @@ case, with every other behaviour of the harness up to the same cycle.
      - 26
      - past the first copy read from the buffer (step 24), whose stream is
        released after a read
-   * - ``round_egress``
-     - 32
-     - the depth of the earlier bounded check. It fails at step 29 with six
-       passes of one egress.
 
 None of the proofs hold a long frame, a full buffer or a long queue, which are
 left to the simulations. This also keeps the underrun check away from copies

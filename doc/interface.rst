@@ -721,7 +721,9 @@ The arbiter's ports carry what a checker needs: the request
 round (``watch_start[i]``), the watched copy (``watch_valid_q[i]``,
 ``reserve_map_q[i]``, ``reserve_mc_q[i]``) and its reservation
 (``reserve_valid_q[i]``, and ``reserve_ready[i]`` once it holds a stream and
-the budget).
+the budget). The reservation holds them from the cycle after the copy's
+request is first masked with the reservation in force, and ``reserve_ready[i]``
+is set from that cycle until the reservation ends.
 
 Learning and aging
 ~~~~~~~~~~~~~~~~~~
