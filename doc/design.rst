@@ -1325,10 +1325,11 @@ only when it fails within the depth:
 Results
 ^^^^^^^
 
-These are the results of the last run of ``make formal`` on this tree. It took
-3 minutes 35 seconds of wall time, six tasks at a time, on the shared 8-core
-machine with a load of about 8, and its largest process used 0.7 GB. The time
-of each task includes the preparation of its model.
+These are the results of the last run of ``make formal FORMAL_JOBS=3`` on
+this tree. It took 6 minutes 33 seconds of wall time, three tasks at a time,
+on the shared 8-core machine with a load of about 11 to 16. Its memory was not
+measured. The time of each task is the proof run's own, without the shared
+preparation of the switch harness's models.
 
 .. list-table::
    :header-rows: 1
@@ -1339,43 +1340,43 @@ of each task includes the preparation of its model.
      - time (s)
    * - ``exclusive``
      - proved (PDR, arbiter alone)
-     - 15
+     - 22
    * - ``round``
      - proved (induction, arbiter alone)
-     - 8
+     - 14
    * - ``round_egress``
-     - failed at step 29, listed as a known issue
+     - proved (induction to depth 4, arbiter alone)
      - 31
    * - ``pages``
      - bounded to depth 26, no failure
-     - 63
+     - 57
    * - ``env``
      - bounded to depth 26, no failure
-     - 31
+     - 36
    * - ``whole``
      - bounded to depth 22, no failure
-     - 188
+     - 182
    * - ``whole_stored``
      - bounded to depth 32, no failure
-     - 200
+     - 170
    * - ``order``
      - bounded to depth 24, no failure
-     - 181
+     - 202
    * - ``underrun``
      - bounded to depth 22, no failure
-     - 195
+     - 157
    * - ``reach_stored``
      - reached at step 24
-     - 34
+     - 46
    * - ``reach_stored_end``
      - reached at step 30
-     - 43
+     - 53
    * - ``reach_second``
      - reached at step 21
-     - 41
+     - 53
    * - ``reach_cut_end``
      - reached at step 15
-     - 32
+     - 41
    * - ``reach_quiet``
      - reached at step 23
-     - 32
+     - 38
