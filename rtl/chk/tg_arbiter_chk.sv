@@ -77,8 +77,9 @@ module tg_arbiter_chk
   logic [NUM_XPORTS-1:0] copy_seen_any;
   logic [WATCH_W-1:0] watch_age_q[NUM_XPORTS];
 
-  // Grants of the reserved egress to others, per ingress
-  logic [NUM_XPORTS-1:0] reserve_phase_q;
+  // Grants of the reserved egress to others, per ingress, counted while the
+  // reservation is ready. Only a speed change can end that before the
+  // reservation ends, and the count then starts again.
   logic [NUM_XPORTS-1:0] reserve_phase;
   logic [NUM_XPORTS-1:0] reserve_passed;
   logic [EGRESS_W-1:0] passes_q[NUM_XPORTS];
@@ -138,7 +139,7 @@ module tg_arbiter_chk
         end
       end
       copy_seen_any[i] = ((copy_seen_q[0][i] | copy_seen_q[1][i]) & ETHERNET_MAP) != '0;
-      reserve_phase[i] = reserve_valid_q[i] && (reserve_phase_q[i] || reserve_ready[i]);
+      reserve_phase[i] = reserve_valid_q[i] && reserve_ready[i];
       reserve_passed[i] = reserve_phase[i] &&
           ((reserve_map_q[i] & egress_commit & ~commit_map[i]) != '0);
     end
@@ -233,12 +234,10 @@ module tg_arbiter_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserve_phase_q <= '0;
       for (int i = 0; i < NUM_XPORTS; i++) begin
         passes_q[i] <= '0;
       end
     end else begin
-      reserve_phase_q <= reserve_phase;
       for (int i = 0; i < NUM_XPORTS; i++) begin
         if (!reserve_phase[i]) begin
           passes_q[i] <= '0;
