@@ -402,6 +402,9 @@ module tb_arbiter;
       // the first request masked with the reservation in force
       ready = r_valid[i] && h_r_valid[prev][i] && h_r_ok[prev][i] &&
           (r_mc[i] ? h_req_mc[prev][i][r_egress[i]] : h_req_uc[prev][i][r_egress[i]]);
+      if (dut.reserve_ready[i] != ready)
+        fail($sformatf(
+             "ingress %0d reservation ready %0d, model %0d", i, dut.reserve_ready[i], ready));
       r_phase[i] = r_valid[i] && (r_phase[i] || ready);
       if (!r_phase[i]) r_passes[i] = 0;
     end
@@ -1345,6 +1348,77 @@ module tb_arbiter;
     end_test("head_competes");
   endtask
 
+  // Another copy of the reserving ingress is accepted in the cycles around
+  // the reservation and takes the budget of a 25G head. The request model
+  // checks every cycle that the head is ready only with its budget held.
+  task automatic test_reserve_race_unicast();
+    begin_test("reserve_race_unicast");
+    for (int offset = 0; offset < 8; offset++) begin
+      quiet_settings();
+      speed_want = '1;
+      len_min = 300;
+      len_max = 300;
+      pend_uc[1][5] = 1'b1;
+      run_cycles(6);
+      pend_uc[0][5] = 1'b1;
+      pend_since_uc[0][5] = cyc;
+      for (int k = 0; k < 20 && !w_valid[0]; k++) step();
+      if (!w_valid[0] || r_egress[0] != 5) fail("head to egress 5 not watched");
+      run_cycles(RESERVE_AGE - 5 + offset);
+      pend_uc[0][6] = 1'b1;
+      run_cycles(12);
+      if (!r_valid[0] || r_egress[0] != 5) fail("head to egress 5 not reserved");
+      drain();
+    end
+    end_test("reserve_race_unicast");
+  endtask
+
+  // The reserved egress of a multicast head goes to the fast path of another
+  // ingress in the cycle its set is accepted. The rest of the set must not be
+  // taken on the reserved stream and budget.
+  task automatic test_reserve_race_multicast();
+    int lost;
+    int reserved;
+    begin_test("reserve_race_multicast");
+    lost = 0;
+    for (int offset = 0; offset < 8; offset++) begin
+      int release_at;
+      quiet_settings();
+      speed_want = '0;
+      len_min = RESERVE_AGE + 60;
+      len_max = RESERVE_AGE + 60;
+      for (int e = 10; e <= 12; e++) pend_uc[0][e] = 1'b1;
+      run_cycles(6);
+      if (busy_streams(0) != READ_STREAMS) fail("10G reads did not fill ingress 0");
+      pend_mc[0][5] = 1'b1;
+      pend_mc[0][7] = 1'b1;
+      run_cycles(RESERVE_AGE + 8);
+      if (!r_valid[0] || !r_mc[0]) fail("multicast head of ingress 0 not reserved");
+
+      // Fast request at the reserved egress, swept over the accept
+      release_at = -1;
+      for (int k = 0; k < 200 && release_at < 0; k++) begin
+        step();
+        if (ibm_arb_release[0].valid) release_at = cyc;
+      end
+      if (release_at < 0) fail("no stream of ingress 0 ended");
+      run_cycles(offset);
+      reserved = r_egress[0];
+      fast_next[2].valid = 1'b1;
+      fast_next[2].port_map = '0;
+      fast_next[2].port_map[reserved] = 1'b1;
+      for (int k = 0; k < 3; k++) begin
+        step();
+        if (arb_ibm_grant[2].valid && arb_ibm_grant[2].fast && arb_ibm_grant[2].port_map[reserved])
+          lost++;
+      end
+      run_cycles(8);
+      drain();
+    end
+    if (lost == 0) fail("the fast path never took the reserved egress");
+    end_test("reserve_race_multicast");
+  endtask
+
   task automatic run_tests();
     test_fast_single();
     test_fast_vs_normal();
@@ -1356,6 +1430,8 @@ module tb_arbiter;
     test_multicast_normal();
     test_reserve_stream();
     test_reserve_budget();
+    test_reserve_race_unicast();
+    test_reserve_race_multicast();
     test_head_competes();
   endtask
 
