@@ -1373,47 +1373,60 @@ module tb_arbiter;
     end_test("reserve_race_unicast");
   endtask
 
-  // The reserved egress of a multicast head goes to the fast path of another
-  // ingress in the cycle its set is accepted. The rest of the set must not be
-  // taken on the reserved stream and budget.
+  // A multicast head reserved at 10G waits for budget behind a 25G and a 10G
+  // read. When the 25G read ends, a CPU copy takes the second free stream and
+  // the head's set to two egresses is accepted a cycle later, while the fast
+  // path of another ingress takes the reserved egress. The rest of the set
+  // must not go out on the one stream left, which the reservation holds. The
+  // CPU copy and the fast request are swept over the cycles around the end.
   task automatic test_reserve_race_multicast();
     int lost;
-    int reserved;
     begin_test("reserve_race_multicast");
     lost = 0;
-    for (int offset = 0; offset < 8; offset++) begin
-      int release_at;
-      quiet_settings();
-      speed_want = '0;
-      len_min = RESERVE_AGE + 60;
-      len_max = RESERVE_AGE + 60;
-      for (int e = 10; e <= 12; e++) pend_uc[0][e] = 1'b1;
-      run_cycles(6);
-      if (busy_streams(0) != READ_STREAMS) fail("10G reads did not fill ingress 0");
-      pend_mc[0][5] = 1'b1;
-      pend_mc[0][7] = 1'b1;
-      run_cycles(RESERVE_AGE + 8);
-      if (!r_valid[0] || !r_mc[0]) fail("multicast head of ingress 0 not reserved");
+    for (int cpu_offset = 0; cpu_offset < 6; cpu_offset++) begin
+      for (int fast_offset = 0; fast_offset < 6; fast_offset++) begin
+        int end_at;
+        int reserved;
+        quiet_settings();
+        speed_want = '0;
+        speed_want[10] = 1'b1;
+        cpu_words[0] = 8;
+        len_min = RESERVE_AGE + 40;
+        len_max = RESERVE_AGE + 40;
+        pend_uc[0][10] = 1'b1;
+        run_cycles(4);
+        len_min = RESERVE_AGE + 300;
+        len_max = RESERVE_AGE + 300;
+        pend_uc[0][11] = 1'b1;
+        run_cycles(6);
+        if (busy_streams(0) != 2 || ingress_rate(0) != 14) fail("25G and 10G reads not started");
+        len_min = 20;
+        len_max = 20;
+        pend_mc[0][5] = 1'b1;
+        pend_mc[0][7] = 1'b1;
+        run_cycles(RESERVE_AGE + 8);
+        if (!r_valid[0] || !r_mc[0]) fail("multicast head of ingress 0 not reserved");
 
-      // Fast request at the reserved egress, swept over the accept
-      release_at = -1;
-      for (int k = 0; k < 200 && release_at < 0; k++) begin
-        step();
-        if (ibm_arb_release[0].valid) release_at = cyc;
+        end_at = cyc + 100000;
+        for (int s = 0; s < READ_STREAMS; s++) begin
+          if (m_stream_busy[0][s] && m_stream_end[0][s] < end_at) end_at = m_stream_end[0][s];
+        end
+        while (cyc < end_at - 3 + cpu_offset) step();
+        pend_uc[0][CPU_PORT] = 1'b1;
+        while (cyc < end_at + fast_offset) step();
+        reserved = r_egress[0];
+        fast_next[2].valid = 1'b1;
+        fast_next[2].port_map = '0;
+        fast_next[2].port_map[reserved] = 1'b1;
+        for (int k = 0; k < 3; k++) begin
+          step();
+          if (arb_ibm_grant[2].valid && arb_ibm_grant[2].fast &&
+              arb_ibm_grant[2].port_map[reserved])
+            lost++;
+        end
+        run_cycles(8);
+        drain();
       end
-      if (release_at < 0) fail("no stream of ingress 0 ended");
-      run_cycles(offset);
-      reserved = r_egress[0];
-      fast_next[2].valid = 1'b1;
-      fast_next[2].port_map = '0;
-      fast_next[2].port_map[reserved] = 1'b1;
-      for (int k = 0; k < 3; k++) begin
-        step();
-        if (arb_ibm_grant[2].valid && arb_ibm_grant[2].fast && arb_ibm_grant[2].port_map[reserved])
-          lost++;
-      end
-      run_cycles(8);
-      drain();
     end
     if (lost == 0) fail("the fast path never took the reserved egress");
     end_test("reserve_race_multicast");
