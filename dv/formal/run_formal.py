@@ -46,6 +46,8 @@ PROPERTIES = (
      "reach"),
     ("reach_cut_end", SWITCH, "a cut-through copy leaves to its end", "reach"),
     ("reach_quiet", SWITCH, "an ingress goes quiet after using pages", "reach"),
+    ("reach_passes", ARBITER,
+     "a ready reservation's egress goes to other ingresses three times (arbiter alone)", "reach"),
 )
 
 

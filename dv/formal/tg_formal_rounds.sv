@@ -35,6 +35,9 @@ module tg_formal_rounds
 
   localparam int unsigned ROUND_BOUND = 2 * NUM_PORTS;
   localparam int unsigned PASS_BOUND = NUM_XPORTS;
+  // Passes that the reach task must see, so that the egress share is known
+  // to be exercised
+  localparam int unsigned REACH_PASSES = 3;
   localparam int unsigned COUNT_W = $clog2(ROUND_BOUND + 2);
   localparam int unsigned CLASSES = 2;
 
@@ -101,6 +104,7 @@ module tg_formal_rounds
           if (rst_n) begin
             round_bound : assert (rounds_q[c][i][e] <= COUNT_W'(ROUND_BOUND));
             round_egress_bound : assert (passes_q[c][i][e] <= COUNT_W'(PASS_BOUND));
+            reach_egress_passes : assert (passes_q[c][i][e] < COUNT_W'(REACH_PASSES));
           end
         end
       end
