@@ -1321,6 +1321,10 @@ only when it fails within the depth:
    * - ``reach_quiet``
      - an ingress that has used pages goes quiet for 8 cycles, so the leak
        check applies
+   * - ``reach_passes``
+     - on the arbiter alone, the egress of a ready reservation is granted to
+       other ingresses three times, so the egress share of the round bound
+       counts real passes
 
 Results
 ^^^^^^^
@@ -1380,3 +1384,6 @@ preparation of the switch harness's models.
    * - ``reach_quiet``
      - reached at step 23
      - 38
+   * - ``reach_passes``
+     - reached at step 21, in a later run of the arbiter tasks alone
+     - 26
