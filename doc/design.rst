@@ -1086,7 +1086,8 @@ failure.
        specification
      - ``round_*`` (``tg_formal_rounds``, bound in the arbiter)
      - both shares proved by induction on the arbiter alone
-     - ``tg_arbiter_chk`` (``a_round_bound``, ``a_egress_bound``)
+     - ``tg_arbiter_chk`` (``a_round_bound``, ``a_egress_bound``, and
+       ``a_ready_kept`` for what the egress share rests on)
 
 A page is owned from the pop that takes it off the free list to the push that
 returns it. A pop must find the page free and a push must find it owned, so a
