@@ -400,9 +400,13 @@ module tb_arbiter;
             mask_enable[i];
       end
 
-      // Phase in which the reserved copy holds its stream and budget
-      ready = r_valid[i] &&
+      // Phase in which the reserved copy holds its stream and budget, from
+      // the first request masked with the reservation in force
+      ready = r_valid[i] && h_r_valid[prev][i] && h_r_ok[prev][i] &&
           (r_mc[i] ? h_req_mc[prev][i][r_egress[i]] : h_req_uc[prev][i][r_egress[i]]);
+      if (dut.reserve_ready[i] != ready)
+        fail($sformatf(
+             "ingress %0d reservation ready %0d, model %0d", i, dut.reserve_ready[i], ready));
       r_phase[i] = r_valid[i] && (r_phase[i] || ready);
       if (!r_phase[i]) r_passes[i] = 0;
     end
@@ -1401,6 +1405,90 @@ module tb_arbiter;
     end_test("head_competes");
   endtask
 
+  // Another copy of the reserving ingress is accepted in the cycles around
+  // the reservation and takes the budget of a 25G head. The request model
+  // checks every cycle that the head is ready only with its budget held.
+  task automatic test_reserve_race_unicast();
+    begin_test("reserve_race_unicast");
+    for (int offset = 0; offset < 8; offset++) begin
+      quiet_settings();
+      speed_want = '1;
+      len_min = 300;
+      len_max = 300;
+      pend_uc[1][5] = 1'b1;
+      run_cycles(6);
+      pend_uc[0][5] = 1'b1;
+      pend_since_uc[0][5] = cyc;
+      for (int k = 0; k < 20 && !w_valid[0]; k++) step();
+      if (!w_valid[0] || r_egress[0] != 5) fail("head to egress 5 not watched");
+      run_cycles(RESERVE_AGE - 5 + offset);
+      pend_uc[0][6] = 1'b1;
+      run_cycles(12);
+      if (!r_valid[0] || r_egress[0] != 5) fail("head to egress 5 not reserved");
+      drain();
+    end
+    end_test("reserve_race_unicast");
+  endtask
+
+  // A multicast head reserved at 10G waits for budget behind a 25G and a 10G
+  // read. When the 25G read ends, a CPU copy takes the second free stream and
+  // the head's set to two egresses is accepted a cycle later, while the fast
+  // path of another ingress takes the reserved egress. The rest of the set
+  // must not go out on the one stream left, which the reservation holds. The
+  // CPU copy and the fast request are swept over the cycles around the end.
+  task automatic test_reserve_race_multicast();
+    int lost;
+    begin_test("reserve_race_multicast");
+    lost = 0;
+    for (int cpu_offset = 0; cpu_offset < 6; cpu_offset++) begin
+      for (int fast_offset = 0; fast_offset < 6; fast_offset++) begin
+        int end_at;
+        int reserved;
+        quiet_settings();
+        speed_want = '0;
+        speed_want[10] = 1'b1;
+        cpu_words[0] = 8;
+        len_min = RESERVE_AGE + 40;
+        len_max = RESERVE_AGE + 40;
+        pend_uc[0][10] = 1'b1;
+        run_cycles(4);
+        len_min = RESERVE_AGE + 300;
+        len_max = RESERVE_AGE + 300;
+        pend_uc[0][11] = 1'b1;
+        run_cycles(6);
+        if (busy_streams(0) != 2 || ingress_rate(0) != 14) fail("25G and 10G reads not started");
+        len_min = 20;
+        len_max = 20;
+        pend_mc[0][5] = 1'b1;
+        pend_mc[0][7] = 1'b1;
+        run_cycles(RESERVE_AGE + 8);
+        if (!r_valid[0] || !r_mc[0]) fail("multicast head of ingress 0 not reserved");
+
+        end_at = cyc + 100000;
+        for (int s = 0; s < READ_STREAMS; s++) begin
+          if (m_stream_busy[0][s] && m_stream_end[0][s] < end_at) end_at = m_stream_end[0][s];
+        end
+        while (cyc < end_at - 3 + cpu_offset) step();
+        pend_uc[0][CPU_PORT] = 1'b1;
+        while (cyc < end_at + fast_offset) step();
+        reserved = r_egress[0];
+        fast_next[2].valid = 1'b1;
+        fast_next[2].port_map = '0;
+        fast_next[2].port_map[reserved] = 1'b1;
+        for (int k = 0; k < 3; k++) begin
+          step();
+          if (arb_ibm_grant[2].valid && arb_ibm_grant[2].fast &&
+              arb_ibm_grant[2].port_map[reserved])
+            lost++;
+        end
+        run_cycles(8);
+        drain();
+      end
+    end
+    if (lost == 0) fail("the fast path never took the reserved egress");
+    end_test("reserve_race_multicast");
+  endtask
+
   task automatic run_tests();
     test_fast_single();
     test_fast_vs_normal();
@@ -1412,6 +1500,8 @@ module tb_arbiter;
     test_multicast_normal();
     test_reserve_stream();
     test_reserve_budget();
+    test_reserve_race_unicast();
+    test_reserve_race_multicast();
     test_head_competes();
   endtask
 
