@@ -1147,7 +1147,8 @@ picked before the copy asked. The induction also uses the exclusive-egress
 assertions and the read budget's bookkeeping (the rate of an ingress is the
 sum of the rates of its busy streams). The proof runs to depth 4.
 
-This proof found two faults, which the arbiter no longer has. The ready flag
+The proofs of the egress share found two faults, which the arbiter no longer
+has. The ready flag
 was once set by any registered request of the reserved copy, including one
 masked the cycle before the reservation took hold, when another copy of the
 ingress could be accepted in the same cycle and take the budget. The
@@ -1155,9 +1156,11 @@ counterexample had a reservation ready for one cycle and its egress granted to
 other ingresses 6 times. And where the fast path took the reserved egress in
 the cycle that the reserved multicast set was accepted, the rest of the set
 was accepted on its own and spent the reserved stream and budget. The first
-was a failure of the bounded check at step 29. The second was found as a
-failure of the induction step and was not reached by a bounded check of the
-earlier arbiter within 21 steps.
+was a failure of the earlier bounded check at step 29. The second was found as
+a failure of the induction step and was not reached by a bounded check of the
+earlier arbiter within 21 steps. The arbiter's unit test now compares the
+ready flag with its model in every cycle, which fails on the first fault, and
+its ``reserve_race_multicast`` test sets up the second and fails on it.
 
 The arbiter harness takes two rules of the buffer managers for granted
 (``tg_formal_arb_env``): a stream is never released in the cycle of its grant,
