@@ -1,6 +1,6 @@
 """A queue head of one ingress against its own fast-path and stored copies and a busy egress.
 
-Ingress 0 sends heads to egress 1, which four other ingresses keep busy, between 64-byte
+Ingress 0 sends heads to egress 1, which five other ingresses and the CPU keep busy, between 64-byte
 copies to an idle egress (fast path), 64-byte copies to an egress that another ingress keeps
 busy, and 1,024-byte copies to a 10G egress that hold a read stream for about 270 cycles.
 The short copies to the busy egress are whole in the buffer when granted, so their streams
@@ -9,7 +9,7 @@ over the run such a release and the grant of another copy fall in every cycle ar
 moment at which a head's reservation becomes ready.
 """
 
-from common import SPEED_10G, configure, frame_cycles, new_case, source, station
+from common import SPEED_10G, SPEED_25G, configure, frame_cycles, new_case, source, station
 from model import packets
 
 import head_wait
@@ -21,7 +21,9 @@ IDLE = 5
 SLOW = 6
 BUSY = 7
 # Other ingresses on the target, with the share of their line rate they offer
-FEEDERS = ((2, 0.22), (3, 0.22), (4, 0.22), (6, 0.3))
+FEEDERS = ((2, 0.18), (3, 0.18), (4, 0.18), (6, 0.3), (7, 0.12))
+# Share of the target's line rate injected by the CPU
+CPU_SHARE = 0.05
 # Ingress 5 keeps the busy egress loaded
 BUSY_FEEDER = 5
 BUSY_SHARE = 0.5
@@ -74,6 +76,12 @@ def build(seed):
             stimulus.frame(feeder, cycle, data, must=False)
             tag += 1
             cycle += int(frame_cycles(1518, speed) / share)
+    cycle = 40 + rng.randrange(200)
+    while cycle < LENGTH:
+        body = packets.test_frame(station(TARGET), source(stimulus.num_ports), 1518, tag)
+        stimulus.inject(cycle, 1 << TARGET, body, must=False)
+        tag += 1
+        cycle += int(frame_cycles(1518, SPEED_25G) / CPU_SHARE)
     stimulus.notes["heads"] = heads
     stimulus.read_counters([INGRESS], ("rx_frames", "drop_admission"), cycle=LENGTH + 20_000)
     stimulus.notes["max_cycles"] = LENGTH + 60_000
