@@ -43,7 +43,8 @@ CASES += ("fastpath_streams_busy", "idle_egress_edge", "multicast_mixed_speed",
           "learning_rate", "rx_commit_boundary", "cpu_egress_load", "reserved_head_busy",
           "fastpath_collide", "fastpath_meets_queued")
 # Sustained load at line rate and the service bound at the pins
-CASES += ("permutation_long_25g", "permutation_10g", "permutation_mixed", "head_wait_round")
+CASES += ("permutation_sustained", "permutation_long_25g", "permutation_10g",
+          "permutation_mixed", "uniform_random_sustained", "head_wait_round")
 
 
 def source_digest(root, file_list):
