@@ -132,6 +132,11 @@ def check_permutation(tally, expected, log, matcher, scenario):
                     f"ingress {ingress}: every /S/ in lane {lanes[:1]}, so the run is not at "
                     "line rate")
 
+    rx_lanes = [log.rx[int(ident)][2] for ident in frames if int(ident) in log.rx]
+    tx_lanes = [frame.lane for frame in left.values()]
+    print(f"/S/ in lane 8: {rx_lanes.count(8)} of {len(rx_lanes)} frames received, "
+          f"{tx_lanes.count(8)} of {len(tx_lanes)} sent")
+
     read = counter_values(log)
     drops = {port: value for (port, name), value in read.items()
              if name == "drop_admission" and value}
