@@ -1,13 +1,4 @@
-"""A queue head of one ingress against its own fast-path and stored copies and a busy egress.
-
-Ingress 0 sends heads to egress 1, which five other ingresses and the CPU keep busy, between 64-byte
-copies to an idle egress (fast path), 64-byte copies to an egress that another ingress keeps
-busy, and 1,024-byte copies to a 10G egress that hold a read stream for about 270 cycles.
-The short copies to the busy egress are whole in the buffer when granted, so their streams
-are released right after their grants. The spacing of ingress 0's frames is jittered, so
-over the run such a release and the grant of another copy fall in every cycle around the
-moment at which a head's reservation becomes ready.
-"""
+"""A queue head against its own ingress's fast-path, short and long copies at a busy egress."""
 
 from common import SPEED_10G, SPEED_25G, configure, frame_cycles, new_case, source, station
 from model import packets
@@ -28,7 +19,10 @@ CPU_SHARE = 0.05
 BUSY_FEEDER = 5
 BUSY_SHARE = 0.5
 LENGTH = 60_000
-# Delay before every ingress-0 frame, in cycles beyond its line time
+# Random delay before every ingress-0 frame, in cycles beyond its line time. The short
+# copies to the busy egress are whole when granted, so their streams are released at once,
+# and the jitter spreads such releases and other grants of the ingress over many offsets
+# from the cycle in which a head's reservation becomes ready, which the pins do not show.
 JITTER = 12
 # Ingress 0's pattern: destination and size
 PATTERN = ((TARGET, 256), (BUSY, 64), (IDLE, 64), (BUSY, 64), (TARGET, 64), (BUSY, 64),
