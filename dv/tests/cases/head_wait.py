@@ -3,13 +3,18 @@
 from model import timebase as tb
 
 PREFILL_WORDS = 224
+# A stream may read further copies of its queue without a grant while it has read fewer words
+CHAIN_WORDS = 64
+WORD_BYTES = 16
 
 
 def grant_release(max_frame, speeds):
     """Longest time from a grant to the release of its stream: the slowest egress sending the
-    longest frame after its prefill."""
+    longest frame after its prefill, behind the words that a stream may read for further copies
+    of its queue without a new grant."""
     slowest = min(speeds.values())
-    return int((max_frame + 20) / tb.bytes_per_cycle(slowest)) + 2 + PREFILL_WORDS
+    chained = CHAIN_WORDS * WORD_BYTES
+    return int((chained + max_frame + 20) / tb.bytes_per_cycle(slowest)) + 2 + PREFILL_WORDS
 
 
 def cycle_bound(num_ports, release):

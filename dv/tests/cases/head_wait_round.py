@@ -28,9 +28,10 @@ JITTER = 12
 PATTERN = ((TARGET, 256), (BUSY, 64), (IDLE, 64), (BUSY, 64), (TARGET, 64), (BUSY, 64),
            (SLOW, 1024), (BUSY, 64), (IDLE, 64))
 # The specification's bound in cycles. X is its figure for 1,518-byte frames at a 10G
-# egress, longer than any stream here.
+# egress with the words a stream may read for further copies of its queue, longer than any
+# stream here.
 ROUND_WAIT = 128
-GRANT_RELEASE = 400
+GRANT_RELEASE = 660
 
 
 def spec_bound(num_ports):
