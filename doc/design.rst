@@ -624,8 +624,8 @@ egress, up to 63 words of earlier copies can go ahead of a full-size one, and
 The chain map is two bits for every pair of ingress and egress, and in the
 32-port build it adds about 2,100 registers and 16,000 cells to the arbiter
 (``make synth-unit UNIT=tg_arbiter``). Only the ingress that holds an egress
-can chain on it, so a map of one bit per egress, decoded at the connected
-ingress, would do the same work for less, and it has not been tried.
+can chain on it, so two bits per egress, worked out for its connected
+ingress alone, would do the same work for less. That form has not been tried.
 
 Reservation
 ~~~~~~~~~~~
