@@ -276,15 +276,15 @@ def strobe_after(cycle, count, speed, phase):
     return cycle
 
 
-def allowed_gaps(end_lane, deficit, lane8_only):
+def allowed_gaps(end_lane, deficit):
     """Gaps that the second gap rule allows after a /T/ in end_lane, for a frame that is ready.
 
     A frame read from the buffer may also take lane 8 when the shortest gap puts /S/ in lane 0.
     """
     starts = [start for start in range(8, 72, 8) if start > end_lane
-              and start - end_lane >= deficit + 5 and (start % 16 == 8 or not lane8_only)]
+              and start - end_lane >= deficit + 5]
     shortest = starts[0] - end_lane
-    if (end_lane + shortest) % 16 == 0 and not lane8_only:
+    if (end_lane + shortest) % 16 == 0:
         return (shortest, shortest + 8)
     return (shortest,)
 
@@ -356,10 +356,7 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
                                        tx_phase[frame.port])
         if ready + READY_FRAMER > ahead_end_cycle:
             continue
-        parsed = eth.Parsed(frame.data)
-        lane8_only = (speed == tb.SPEED_25G and copy.ptp and parsed.ptp_event
-                      and parsed.udp_offset is None)
-        allowed = allowed_gaps(ahead_position % 16, before, lane8_only)
+        allowed = allowed_gaps(ahead_position % 16, before)
         tally.check("gap-ready", frame.gap in allowed,
                     f"port {frame.port} cycle {frame.cycle}: gap {frame.gap} bytes after a /T/ "
                     f"in lane {ahead_position % 16} with deficit {before}, allowed {allowed} for "

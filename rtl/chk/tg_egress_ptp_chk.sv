@@ -19,6 +19,8 @@ module tg_egress_ptp_chk
     input logic old_valid_q,
     input logic departed_q,
     input logic own_start,
+    input logic early_take,
+    input logic [63:0] c_correction,
     input logic lane8_q,
     input logic [FR_W-1:0] departure_fr,
     input logic [FR_W-1:0] frame_fr_q,
@@ -57,6 +59,13 @@ module tg_egress_ptp_chk
   assert property (@(posedge clk) disable iff (!rst_n || editor_flush)
                    patch_done |-> (old_valid_q && departed_q));
 
+  // A lane-0 start sends the sum held a cycle ahead, which must be the one
+  // the strobe picks
+  a_early_matches_stream :
+  assert property (@(posedge clk) disable iff (!rst_n || editor_flush)
+                   early_take |-> (final_correction_q == c_correction))
+  else $error("held lane-0 correctionField %h, stream sum %h", final_correction_q, c_correction);
+
   // The residence picked by the strobe matches the departure stamp
   a_stream_matches_stamp :
   assert property (@(posedge clk) disable iff (!rst_n || editor_flush)
@@ -86,7 +95,7 @@ bind tg_editor tg_egress_ptp_chk u_egress_ptp_chk (
     .payload_valid(payload_valid),
     .emit_overlap(emit_overlap),
     .patch_ready(patch_ready),
-    .patch_done(u_patch.correction_ready || u_patch.checksum_ready),
+    .patch_done(u_patch.correction_valid_q || u_patch.checksum_valid_q),
     .departure_count_q(u_patch.departure_count_q),
     .owed_q(u_patch.owed_q),
     .departure_push(u_patch.departure_push),
@@ -94,6 +103,8 @@ bind tg_editor tg_egress_ptp_chk u_egress_ptp_chk (
     .old_valid_q(u_patch.old_valid_q),
     .departed_q(u_patch.departed_q),
     .own_start(u_patch.own_start),
+    .early_take(u_patch.early_take),
+    .c_correction(u_patch.c_correction),
     .lane8_q(u_patch.lane8_q),
     .departure_fr(u_patch.departure_fr),
     .frame_fr_q(u_patch.frame_fr_q),

@@ -39,7 +39,6 @@ module tg_editor
     output logic editor_idle,
     output logic editor_in_body,
     output logic editor_launch_ok,
-    output logic editor_lane0_ok,
     output logic [WORD_CNT_W-1:0] editor_prefill_words
 );
 
@@ -608,11 +607,5 @@ module tg_editor
   // Fast-path copies launch on their own cycle and are not held.
   assign editor_launch_ok = !ptp_on_q || (state_q != EDIT_BODY) || captured_q ||
       ((beat_count_q >= 3'(PARSE_BEATS)) && !patch_frame);
-
-  // At 25G the second payload word is loaded in the cycle whose strobe takes a
-  // lane-0 /S/, before the sum for that cycle is held, so a frame with
-  // correctionField bytes in that word starts in lane 8
-  assign editor_lane0_ok = !(patch_frame && (port_speed == SPEED_25G) &&
-                             (correction_out < LEN_W'(2 * LANES)));
 
 endmodule

@@ -28,7 +28,6 @@ module tg_framer
     output logic payload_ready,
 
     input logic stored_ready,
-    input logic lane0_allowed,
 
     input logic pcs_tx_strobe,
     output tg_xgmii_t pcs_tx_word,
@@ -180,9 +179,9 @@ module tg_framer
   assign armed_due = armed_q && launch_due(armed_sof_q, armed_speed_q, cycle_now);
 
   // Lane 0 needs the first eight payload bytes, so only frames from the buffer
-  // use it, and only when the editor allows it for this frame
+  // use it
   assign start_lane0_request = desc_valid_q && !armed_q && stored_ready &&
-      head_valid && head.beat.sop && lane0_allowed;
+      head_valid && head.beat.sop;
 
   // Lane 8 requests
   always_comb begin

@@ -1,13 +1,12 @@
 // One-step transparent clock arithmetic of the egress editor. Until /S/ of
-// the current frame leaves, a three-stage pipeline fed with the look-ahead
-// free-running time works out, in every cycle, the new correctionField and UDP
-// checksum the frame would need if /S/ left in that cycle, for both start
-// lanes, and the strobe that takes /S/ keeps that cycle's result. A frame whose
-// old correctionField comes too late for this, or whose /S/ left before the
-// pipeline was full, keeps the residence of its departure instead and finishes
-// in one add two cycles after its old values are known. Its checksum then
-// needs only the carry of that add, found by comparing against a threshold
-// worked out ahead.
+// the current frame leaves, a pipeline fed with the look-ahead free-running
+// time works out, in every cycle, the new correctionField and UDP checksum the
+// frame would need if /S/ left in that cycle, for both start lanes, and the
+// strobe that takes /S/ keeps that cycle's result. The lane-0 correctionField
+// is registered a cycle ahead, because a lane-0 start sends its second payload
+// word with that strobe. A frame whose old correctionField comes too late for
+// this keeps the residence of its departure instead and finishes in one add,
+// with the checksum's carry found against a threshold worked out ahead.
 module tg_ptp_patch
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -266,10 +265,13 @@ module tg_ptp_patch
   logic [63:0] final_correction_q;
   logic [15:0] final_checksum_q;
   logic stream_take;
+  logic early_take;
+  logic [FR_W:0] early_low;
   logic late_correction_take;
   logic late_checksum_take;
 
   assign stream_take = own_start && b_stream_q;
+  assign early_take = stream_take && !start_lane8;
   assign late_correction_take = departed_q && held_valid_q && old_valid_q && !correction_valid_q;
   assign late_checksum_take = late_valid_q && old_valid_q && !checksum_valid_q;
 
@@ -344,7 +346,7 @@ module tg_ptp_patch
     a_lane0_q <= FR_W'(add_split(fr_ahead, base_lane0_q, 1'b0));
     a_lane8_q <= FR_W'(add_split(fr_ahead, base_lane8_q, 1'b0));
 
-    {b_carry_lane0_q, b_low_lane0_q} <= add_split(old_correction_q[FR_W-1:0], a_lane0_q, 1'b0);
+    {b_carry_lane0_q, b_low_lane0_q} <= early_low;
     {b_carry_lane8_q, b_low_lane8_q} <= add_split(old_correction_q[FR_W-1:0], a_lane8_q, 1'b0);
     b_mod_lane0_q <= fold_residence(a_lane0_q);
     b_mod_lane8_q <= fold_residence(a_lane8_q);
@@ -363,10 +365,15 @@ module tg_ptp_patch
     late_threshold_q <= FR_W'(add_split(~held_residence, '0, 1'b1));
     late_mod_q <= fold_residence(held_residence);
 
+    // Before /S/ leaves, the register holds the lane-0 sum of the cycle
     if (stream_take) begin
       final_correction_q <= c_correction;
     end else if (late_correction_take) begin
       final_correction_q <= late_correction;
+    end else if (!departed_q) begin
+      final_correction_q <= {
+        early_low[FR_W] ? old_high_next : old_correction_q[63:FR_W], early_low[FR_W-1:0]
+      };
     end
     if (stream_take) begin
       final_checksum_q <= c_checksum;
@@ -375,7 +382,10 @@ module tg_ptp_patch
     end
   end
 
-  assign correction_ready = correction_valid_q;
+  // A lane-0 start takes the word after /S/ with the strobe, so the held sum
+  // is ready in that cycle
+  assign early_low = add_split(old_correction_q[FR_W-1:0], a_lane0_q, 1'b0);
+  assign correction_ready = correction_valid_q || early_take;
   assign checksum_ready = checksum_valid_q;
   assign new_correction = final_correction_q;
   assign new_checksum = final_checksum_q;

@@ -44,7 +44,6 @@ module tb_framer;
       .payload(payload),
       .payload_ready(payload_ready),
       .stored_ready(stored_ready),
-      .lane0_allowed(1'b1),
       .pcs_tx_strobe(pcs_tx_strobe),
       .pcs_tx_word(pcs_tx_word),
       .tx_stat_evt(tx_stat_evt),
