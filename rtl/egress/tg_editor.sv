@@ -606,6 +606,6 @@ module tg_editor
   // held, so the sum for its departure cycle is ready when its /S/ leaves.
   // Fast-path copies launch on their own cycle and are not held.
   assign editor_launch_ok = !ptp_on_q || (state_q != EDIT_BODY) || captured_q ||
-      ((beat_count_q >= 3'(PARSE_BEATS)) && !patch_frame);
+      (parse.event_known && !patch_frame);
 
 endmodule

@@ -2,7 +2,9 @@
 // takes and keeps the VLAN, EtherType, IPv4, UDP and PTPv2 fields found in the
 // first four beats, with the byte offsets of the PTP correctionField and the
 // UDP checksum. A field is seen only if it lies within the frame and below
-// byte 64. Every result is valid from the cycle after the beat that holds it.
+// byte 64. Every result is valid from the cycle after the beat that holds it,
+// and we flag the beat after which the frame is known to be an event message
+// or not, so a frame that is none can start before its fourth beat.
 module tg_egress_parse
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -51,6 +53,7 @@ module tg_egress_parse
   logic [OFFSET_W-1:0] ptp_offset;
   logic [7:0] version_ihl;
   logic version_ihl_seen;
+  logic l4_known;
   logic ethertype_seen;
   // Only messageType and versionPTP are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -98,8 +101,17 @@ module tg_egress_parse
         (ptp_word[11:8] <= PTP_EVENT_LAST);
     parse.correction_offset = ptp_offset + OFFSET_W'(PTP_CORRECTION_OFFSET);
     parse.checksum_offset = l4_offset + OFFSET_W'(UDP_CHECKSUM_OFFSET);
+    parse.event_known = (beat_index_q == INDEX_W'(PARSE_BEATS)) || ptp_word_seen ||
+        (ethertype_seen && !eth_ptp && (parse.ethertype != ETHERTYPE_IPV4)) ||
+        (ethertype_seen && (parse.ethertype == ETHERTYPE_IPV4) && version_ihl_seen &&
+         !parse.ipv4) || (parse.ipv4 && proto_seen_q && !parse.udp) ||
+        (parse.udp && dport_seen_q && !udp_ptp);
   end
 
+  // The layer-4 offsets come from this frame's header length only once it has
+  // been seen. Before that they hold the last frame's byte, which could place
+  // the UDP port in the current beat.
+  assign l4_known = version_ihl_seen;
   assign l4_offset = l3_offset + {1'b0, version_ihl[3:0], 2'b00};
   assign proto_offset = l3_offset + OFFSET_W'(IPV4_PROTO_OFFSET);
   assign dport_offset = l4_offset + OFFSET_W'(UDP_DPORT_OFFSET);
@@ -137,10 +149,10 @@ module tg_egress_parse
       if (in_beat(proto_offset, 1, beat_index_q, parse_beat.nbytes)) begin
         proto_seen_q <= 1'b1;
       end
-      if (in_beat(dport_offset, 2, beat_index_q, parse_beat.nbytes)) begin
+      if (l4_known && in_beat(dport_offset, 2, beat_index_q, parse_beat.nbytes)) begin
         dport_seen_q <= 1'b1;
       end
-      if (in_beat(udp_ptp_offset, 2, beat_index_q, parse_beat.nbytes)) begin
+      if (l4_known && in_beat(udp_ptp_offset, 2, beat_index_q, parse_beat.nbytes)) begin
         ptp_word_seen_q <= 1'b1;
       end
     end
@@ -156,10 +168,10 @@ module tg_egress_parse
       if (in_beat(proto_offset, 1, beat_index_q, parse_beat.nbytes)) begin
         proto_q <= parse_beat.data[proto_offset[3:0]*8+:8];
       end
-      if (in_beat(dport_offset, 2, beat_index_q, parse_beat.nbytes)) begin
+      if (l4_known && in_beat(dport_offset, 2, beat_index_q, parse_beat.nbytes)) begin
         dport_q <= half_at(dport_offset[3:1], parse_beat.data);
       end
-      if (in_beat(udp_ptp_offset, 2, beat_index_q, parse_beat.nbytes)) begin
+      if (l4_known && in_beat(udp_ptp_offset, 2, beat_index_q, parse_beat.nbytes)) begin
         ptp_word_q <= half_at(udp_ptp_offset[3:1], parse_beat.data);
       end
     end

@@ -59,6 +59,8 @@ package tg_egress_pkg;
     logic [3:0] ptp_message;
     logic [OFFSET_W-1:0] correction_offset;
     logic [OFFSET_W-1:0] checksum_offset;
+    // No later beat can change whether the frame is an event message
+    logic event_known;
   } tg_egress_parse_t;
 
   // Lane-8 start offsets (8 byte times in 2^-16 ns, rounded)

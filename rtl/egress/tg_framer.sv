@@ -195,8 +195,12 @@ module tg_framer
         // Only the bypass is sure to keep up with the line. A frame read from
         // the buffer, cut-through or not, can be slowed by the bypass and the
         // other streams of its ingress, so it waits for the prefill or its end.
-        start_request_now   = stored_ready && head_valid && head.beat.sop;
-        start_request_after = stored_ready && second_sop;
+        // A lane-8 start needs its first word only at the next load, so the
+        // word may still be on its way in from the editor.
+        start_request_now = stored_ready &&
+            (head_valid ? head.beat.sop : (payload_take && payload.sop));
+        start_request_after = stored_ready &&
+            (second_sop || (queue_count_q == QUEUE_W'(1) && payload_take && payload.sop));
       end
     end
   end
