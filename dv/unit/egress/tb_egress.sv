@@ -122,6 +122,9 @@ module tb_egress;
   int ptp_udp_checked;
   int ptp_lane0[2];
   int ptp_lane8[2];
+  // 25G lane-0 messages over Ethernet by the cycles a loaded /S/ word waited
+  // for its strobe, so both departure cycles after a load are seen
+  int ptp_ethernet_lane0_wait[2];
   expect_t expect_queue[$];
   byte unsigned expect_bytes[$];
   tg_tx_evt_t stat_queue[$];
@@ -567,6 +570,9 @@ module tb_egress;
   byte unsigned got_bytes[$];
   int frame_start_cycle;
   int frame_start_lane;
+  int frame_start_wait;
+  bit start_shown;
+  int start_shown_cycle;
   int frames_checked;
   bit underrun_seen;
 
@@ -586,6 +592,10 @@ module tb_egress;
     ptp_checked++;
     if (frame_start_lane == 8) ptp_lane8[cfg.speed]++;
     else ptp_lane0[cfg.speed]++;
+    if (!ptp.over_udp && frame_start_lane == 0 && cfg.speed == SPEED_25G) begin
+      check(frame_start_wait < 2, $sformatf("lane-0 /S/ waited %0d cycles", frame_start_wait));
+      if (frame_start_wait < 2) ptp_ethernet_lane0_wait[frame_start_wait]++;
+    end
     if (!ptp.over_udp) return;
     ptp_udp_checked++;
     for (int index = 0; index < length; index++) frame.push_back(got_bytes[index]);
@@ -678,6 +688,12 @@ module tb_egress;
       if (tx_stat_evt.valid) stat_queue.push_back(tx_stat_evt);
       fifo_filled = (u_dut.u_fifo.occupancy_q >= FILLED_WORDS);
       if (u_dut.u_framer.abort_now) underrun_seen = 1'b1;
+      if (pcs_tx_word.ctrl[0] && pcs_tx_word.data[7:0] == XGMII_START) begin
+        if (!start_shown) start_shown_cycle = cycle;
+        start_shown = 1'b1;
+      end else begin
+        start_shown = 1'b0;
+      end
       if (pcs_tx_strobe) begin
         for (int lane = 0; lane < 16; lane++) begin
           logic [7:0] value;
@@ -716,6 +732,7 @@ module tb_egress;
               got_bytes = {};
               frame_start_cycle = cycle;
               frame_start_lane = lane;
+              frame_start_wait = cycle - start_shown_cycle;
             end else if (!control || value != XGMII_IDLE) begin
               check(1'b0, $sformatf("lane %0d outside a frame is %02x/%0d", lane, value, control));
             end
@@ -1027,6 +1044,7 @@ module tb_egress;
     ptp_udp_checked = 0;
     ptp_lane0 = '{0, 0};
     ptp_lane8 = '{0, 0};
+    ptp_ethernet_lane0_wait = '{0, 0};
     stamps_rolled = 0;
     stamps_lane0 = 0;
     stamps_lane8 = 0;
@@ -1154,6 +1172,14 @@ module tb_egress;
     $display("egress: PTP frames in lanes 0/8: %0d/%0d at 10G, %0d/%0d at 25G",
              ptp_lane0[SPEED_10G], ptp_lane8[SPEED_10G], ptp_lane0[SPEED_25G],
              ptp_lane8[SPEED_25G]);
+    // Messages over Ethernet at 25G in lane 0, at both strobes that can follow the load
+    check(ptp_ethernet_lane0_wait[0] > 10 && ptp_ethernet_lane0_wait[1] > 10, $sformatf(
+          "25G lane-0 messages over Ethernet by wait: %0d/%0d",
+          ptp_ethernet_lane0_wait[0],
+          ptp_ethernet_lane0_wait[1]
+          ));
+    $display("egress: 25G lane-0 Ethernet messages, /S/ one or two cycles after its load: %0d/%0d",
+             ptp_ethernet_lane0_wait[0], ptp_ethernet_lane0_wait[1]);
   endtask
 
   initial begin
