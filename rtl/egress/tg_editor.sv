@@ -39,6 +39,7 @@ module tg_editor
     output logic editor_idle,
     output logic editor_in_body,
     output logic editor_launch_ok,
+    output logic editor_lane8_ok,
     output logic [WORD_CNT_W-1:0] editor_prefill_words
 );
 
@@ -607,5 +608,11 @@ module tg_editor
   // Fast-path copies launch on their own cycle and are not held.
   assign editor_launch_ok = !ptp_on_q || (state_q != EDIT_BODY) || captured_q ||
       (parse.event_known && !patch_frame);
+
+  // A message over UDP may start in lane 8 in the cycle its old values are
+  // due, because its checksum word is loaded no sooner than the third strobe
+  // after /S/, when the late sum over the held residence is ready
+  assign editor_lane8_ok = editor_launch_ok || (patch_frame && parse.ptp_over_udp &&
+      !captured_q && (state_q == EDIT_BODY) && (beat_count_q == correction_last[6:4]));
 
 endmodule

@@ -56,6 +56,7 @@ module tg_egress
   logic editor_idle;
   logic editor_in_body;
   logic editor_launch_ok;
+  logic editor_lane8_ok;
   logic [WORD_CNT_W-1:0] editor_prefill_words;
 
   logic framer_idle;
@@ -139,6 +140,7 @@ module tg_egress
       .editor_idle(editor_idle),
       .editor_in_body(editor_in_body),
       .editor_launch_ok(editor_launch_ok),
+      .editor_lane8_ok(editor_lane8_ok),
       .editor_prefill_words(editor_prefill_words)
   );
 
@@ -155,6 +157,7 @@ module tg_egress
       .payload(payload),
       .payload_ready(payload_ready),
       .stored_ready((fifo_eop_held || fifo_prefilled || !editor_in_body) && editor_launch_ok),
+      .stored_lane8_ready((fifo_eop_held || fifo_prefilled || !editor_in_body) && editor_lane8_ok),
       .pcs_tx_strobe(pcs_tx_strobe),
       .pcs_tx_word(pcs_tx_word),
       .tx_stat_evt(tx_stat_evt),

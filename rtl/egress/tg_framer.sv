@@ -28,6 +28,7 @@ module tg_framer
     output logic payload_ready,
 
     input logic stored_ready,
+    input logic stored_lane8_ready,
 
     input logic pcs_tx_strobe,
     output tg_xgmii_t pcs_tx_word,
@@ -197,9 +198,9 @@ module tg_framer
         // other streams of its ingress, so it waits for the prefill or its end.
         // A lane-8 start needs its first word only at the next load, so the
         // word may still be on its way in from the editor.
-        start_request_now = stored_ready &&
+        start_request_now = stored_lane8_ready &&
             (head_valid ? head.beat.sop : (payload_take && payload.sop));
-        start_request_after = stored_ready &&
+        start_request_after = stored_lane8_ready &&
             (second_sop || (queue_count_q == QUEUE_W'(1) && payload_take && payload.sop));
       end
     end

@@ -28,6 +28,7 @@ module tb_editor;
   // Launch and lane hints only matter with the correction on
   /* verilator lint_off UNUSEDSIGNAL */
   logic editor_launch_ok;
+  logic editor_lane8_ok;
   logic [WORD_CNT_W-1:0] editor_prefill_words;
   /* verilator lint_on UNUSEDSIGNAL */
   // One /S/ a frame, as the framer would take it, keeps the departure queue in step
@@ -58,6 +59,7 @@ module tb_editor;
       .editor_idle(editor_idle),
       .editor_in_body(editor_in_body),
       .editor_launch_ok(editor_launch_ok),
+      .editor_lane8_ok(editor_lane8_ok),
       .editor_prefill_words(editor_prefill_words)
   );
 

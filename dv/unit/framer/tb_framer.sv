@@ -44,6 +44,7 @@ module tb_framer;
       .payload(payload),
       .payload_ready(payload_ready),
       .stored_ready(stored_ready),
+      .stored_lane8_ready(stored_ready),
       .pcs_tx_strobe(pcs_tx_strobe),
       .pcs_tx_word(pcs_tx_word),
       .tx_stat_evt(tx_stat_evt),
