@@ -341,9 +341,7 @@ and in these cases, where /S/ goes to lane 8 although lane 0 would do:
 
 * a copy launched on the fast path starts in lane 8 at its launch cycle;
 * a frame read from the buffer starts in lane 0 only once its first word is
-  in the framer;
-* at a 25G port with PTP correction on, a PTPv2 event message over Ethernet
-  (tagged or not) starts in lane 8.
+  in the framer.
 
 For example, with ``d = 0`` and a frame whose /T/ is in lane 3, the shortest
 gap that meets the first rule and puts /S/ in lane 8 is 5 bytes, and ``d``
@@ -368,8 +366,9 @@ whether cut through while the frame is still arriving or stored whole, leaves
 once at least its prefill threshold (at most 448 words, header included) or its
 end are in the egress FIFO, so its departure cycle is not fixed. With PTP
 correction on at the egress, such a copy also waits until the egress holds its
-old correctionField, or has its first 64 bytes or its end and finds no event
-message to correct.
+old correctionField, or has seen enough of its first 64 bytes (or its end) to
+find no event message to correct. An event message over UDP may start in lane
+8 from the cycle in which the egress takes its old correctionField.
 
 .. list-table::
    :header-rows: 1
