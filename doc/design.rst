@@ -722,14 +722,17 @@ three-stage pipeline in ``tg_ptp_patch`` runs every cycle:
        compensation, less the header stamp (48-bit adds)
    * - B (cycle t-1)
      - low 48 bits of old correctionField plus residence, with the carry, and
-       the residence folded modulo 0xFFFF, both lanes
+       the residence folded modulo 0xFFFF, both lanes. The whole lane-0
+       correctionField is written into the result register.
    * - C (cycle t)
      - lane picked from the /S/ in the output register, high 16 bits
        incremented by the carry, checksum updated
 
 When the strobe takes the frame's /S/ in cycle t, the result of cycle t is
 kept, and the patched words can leave from cycle t+1. This needs the old
-correctionField by cycle t-2 and the header by cycle t-4.
+correctionField by cycle t-2 and the header by cycle t-4. The lane-0
+correctionField of cycle t is in the result register already in cycle t, and
+a word that holds it may leave in that cycle (see below).
 
 A UDP checksum changes by the residence modulo 0xFFFF, less one if the
 correctionField wraps past 2\ :sup:`64`, because 2\ :sup:`16` is one modulo
@@ -738,11 +741,41 @@ sum.
 
 Frames read from the buffer meet that condition by construction: with the
 correction on, the framer does not start such a frame until the editor holds
-its old correctionField, or has seen its first four words or its end and found
-nothing to correct. Lane 0 is the one exception at 25G. A lane-0 start takes
-the frame's second payload word in the same cycle as /S/ leaves, so an event
-message over Ethernet, whose correctionField lies in bytes 22 to 33, starts in
-lane 8 at a 25G port with the correction on.
+its old correctionField, or knows that it has nothing to correct. The parser
+knows that once the EtherType, the IPv4 protocol or the UDP port rules an
+event message out, which is after the first word for most frames, and at the
+latest after the first four words or the end.
+
+A lane-0 start takes the frame's second payload word with the strobe that
+takes /S/, and in an event message over Ethernet that word holds
+correctionField bytes (bytes 22 to 33, tagged or not). This is why stage B
+writes the lane-0 correctionField into the result register while /S/ has not
+left. In the cycle whose strobe takes a lane-0 /S/ the register holds the
+value for exactly that cycle, so the editor lets the word go to the framer in
+that cycle, and the framer sends it on without queueing it. At 25G the strobe
+that takes a loaded /S/ word comes one or two cycles after the load, and at
+10G up to five, so the value needed is always the one of the strobe's own
+cycle. An assertion compares the register with stage C's lane-0 result at
+every such start. The UDP checksum is in the third payload word or later, so
+it still comes from stage C one cycle after /S/.
+
+A frame read from the buffer may start in lane 8 in the cycle in which its
+first word passes from the editor into the framer, because that word is only
+needed at the next strobe. A lane-0 start needs the first word already in the
+framer.
+
+An event message over UDP may also start in lane 8 one cycle sooner than the
+rule above, in the cycle in which the editor is due to take its old
+correctionField (the beat holding the field's last byte is the next one it
+takes). Its /S/ then leaves before stage B can use the old value, so it takes
+the late sum described below, as a bypass frame does. That is in time. After a
+lane-8 /S/ in cycle ``t`` the third payload word, which holds the checksum,
+need not be loaded before ``t+3``, and the fourth, which holds the
+correctionField, not before ``t+4``. The editor takes the old values by cycle
+``t``, because at a start the framer has room for the two words ahead of them,
+and the late sum then has both ready by ``t+3``. In lane 0 the third payload
+word can be due in ``t+1``, so a lane-0 start still waits until the old values
+are held.
 
 Bypass frames launch on their own cycle, and at 10G their old correctionField
 arrives well after /S/. For these the residence of the departure cycle is held
@@ -793,12 +826,24 @@ checksum is still bound by the three cycles after /S/ of the late sum:
    * - residence of cycle ``t`` held (from the pipeline or from the time of
        cycle ``t``, the header being there by ``t-2``)
      - ``t+1``
-   * - correctionField over Ethernet (second payload word) ready, two cycles
-       after the old field, needed by ``t+2``
-     - by 16
+   * - correctionField over Ethernet, untagged (second payload word, due by
+       ``t+2``), ready from the pipeline in ``t+1``
+     - 16 with /S/ at 15, 17 with /S/ at 16
+   * - correctionField over Ethernet, tagged (bytes 26 to 33, in the second
+       payload word, due by ``t+2``, and the third, due by ``t+3``). The old
+       value is whole only with the third data beat, in cycle 14, so with /S/
+       at 15 it takes the late sum (``t+2``) and with /S/ at 16 the pipeline
+       (``t+1``).
+     - 17
    * - UDP checksum (third payload word) ready, two cycles after the old field
        and three after /S/, needed by ``t+3``
      - 18 or 19
+
+These cycles were read from the editor in a simulation of ``ptp_timestamp``,
+which sends these messages at every strobe phase. A tagged message over
+Ethernet with /S/ at 15 has its second payload word ready in the cycle it is
+due, and so does the UDP checksum word when the third strobe after /S/ comes
+at ``t+4``. The other words have a cycle to spare.
 
 Example: a 64-byte frame through the bypass
 -------------------------------------------
@@ -891,14 +936,85 @@ of that cycle, so a strobe in cycle ``n+1`` or later can take it.
      - last cycle in which the checksum word may be loaded, since the third
        strobe after /S/ comes no sooner than cycle 24
 
-Ordinary words follow the same steps as the word of cycle 17. A word at the
-pins in cycle ``p`` is taken by the editor in ``p+2`` and loaded from its
-output register in ``p+3``. The end beat leaves the receive MAC one cycle
-later than other words, with the FCS verdict, so an end beat whose /T/
-reaches the pins in cycle 21 is loaded in cycle 25. For a 64-byte frame that
-word holds the FCS and must be loaded by cycle 27. The checksum word and the
-end word thus have two cycles of margin, and the egress unit test uses one of
-them (see `Transparent clock`_).
+The editor keeps the last four bytes it has back until it knows that they are
+not the FCS, since an empty end beat makes them the FCS (as in the 64-byte
+frame). So a data word enters the editor's output register only in the cycle
+in which the editor takes the beat after it. The rule is therefore stated
+with the next beat. A data word whose next word is at the receive pins in
+cycle ``q`` is loaded in ``q+3`` at the earliest. The end beat leaves the
+receive MAC one cycle later than other words, with the FCS verdict, so the word
+before an end beat whose /T/ reaches the pins in cycle ``r`` is loaded in
+``r+4`` at the earliest. The checksum word of the table waits for bytes 48 to
+63 (cycle 17) and then for its patched values, and is loaded in 21. The last
+word of a 64-byte frame (bytes 48 to 59 and the FCS) waits for an empty end
+beat whose /T/ reaches the pins in cycle 21, is loaded in 25 and must be loaded
+by 27. The checksum word and the end word thus have two cycles of margin, and
+the egress unit test uses one of them (see `Transparent clock`_).
+
+The first data words come out of the bypass's holding FIFO behind the header,
+one a cycle, because they reached the receive side before the grant. They are
+bound by the header's cycle, not by the receive pins. The cycles below were
+read from the editor in simulations of ``latency_sweep`` (all strobe phases,
+/S/ in lane 8 at the egress) and of 40-byte runts at every 25G strobe phase
+and both receive lanes. A word is ready to load in the cycle in which the
+framer takes it from the editor's output register, and it is due in the cycle
+before the strobe that takes it, which is the ``k``-th strobe after /S/ for
+data word ``k-1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - step
+     - 10G
+     - 25G
+     - 25G runt of 40 bytes
+   * - header at the editor
+     - 10
+     - 11
+     - 12 (11 at some receive phases)
+   * - data word 0 (bytes 0 to 15) ready to load
+     - 13
+     - 14
+     - 15
+   * - data word 1 ready to load
+     - 15
+     - 15
+     - 16
+   * - end word ready to load
+     -
+     -
+     - 17
+   * - /S/ leaves (lane 8)
+     - 12 to 16
+     - 15 or 16
+     - 15 or 16
+   * - data word 0 due
+     - 15 at the earliest
+     - 15 at the earliest
+     - 15 at the earliest
+   * - data word 1 due
+     - 19 at the earliest
+     - 17 at the earliest
+     - 17 at the earliest
+   * - end word due
+     -
+     -
+     - 18 at the earliest
+
+At 10G a /S/ that leaves in cycle 12 finds word 0 missing in its own cycle, so
+the transmit output register holds /E/ /T/ for one cycle, and word 0 is loaded
+in 13, three cycles before the next strobe can come. At 25G every word here has
+at least a cycle to spare, except the runt's word 0 when /S/ leaves at 15 and
+the next strobe is at 16. The runt's header reaches the editor a cycle later
+than a longer frame's at most receive phases, so its word 0 is loaded in 15,
+in the cycle of the strobe that takes /S/, with no cycle to spare. Its end
+word comes from the residue a cycle after its end beat, in 17, and has a
+cycle to spare.
+``fault_priority`` sends two 25G runts (40 bytes and the FCS). Both leave at
+15, one at a phase with strobes in 15 and 17 and one at the phase with strobes
+in 15 and 16, which is the worst one. ``runt_phases_25g`` runs every strobe
+phase.
 
 10G strobes are four or five cycles apart, so /S/ must be ready by cycle 12 to
 leave by cycle 16. At 25G strobes are one or two cycles apart, and the launch
