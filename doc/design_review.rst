@@ -210,9 +210,20 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        Ethernet start in lane 8 only, so back-to-back 64-byte Syncs get gaps
        of 8 and 24 bytes in turn and leave at about 95.5% of line rate.
      - medium
-     - None yet. Starting them in lane 0 needs the sum for the departure
-       cycle one cycle earlier. Listed as a known issue.
-     - top-level case ``ptp_sync_rate`` (fails, known issue)
+     - Fixed. While /S/ has not left, the patch writes the lane-0
+       correctionField of each cycle into its result register one cycle
+       ahead, and the editor lets the word after a lane-0 /S/ go with the
+       strobe that takes /S/. Such a strobe comes one or two cycles after the
+       /S/ word is loaded at 25G, and the register holds the value of
+       whichever cycle it is. These messages now start in lane 0 where the gap
+       rule gives it, and a burst of 64-byte Syncs leaves exactly as a burst
+       of plain frames does.
+     - top-level cases ``gap_ready_ptp`` (ready gaps held to the shortest,
+       lane 0 included) and ``ptp_sync_rate`` (lane of every Sync; the case
+       still fails on the loss of its known issue); egress unit test (25G
+       lane-0 messages over Ethernet at both strobes after the load, each
+       correctionField against the test's own sum); assertion
+       ``a_early_matches_stream``
    * - 21
      - With the 25G launch at cycle 14, the old correctionField of a 25G UDP
        message reaches the editor at cycle 16 and the checksum word is a cycle
@@ -228,8 +239,12 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        comes late when frames are short and back to back. Some gaps are then
        longer than the shortest the deficit idle count allows.
      - medium
-     - None yet. The launch rule allows the wait, and the loss is listed as
-       a known issue.
+     - Fixed for lane 8. A message over UDP may start in lane 8 in the cycle
+       in which its old correctionField is due, and takes the late sum, which
+       has the checksum and correctionField ready before the third and fourth
+       payload words are due. A lane-0 start, whose third payload word can be
+       due at the strobe after /S/, still waits until the old values are
+       held. The interface gives both rules.
      - not covered yet
    * - 23
      - The interface gave the prefill cap as 224 words with a table to match,
@@ -352,8 +367,13 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        runt's path is later than the budget shows, and neither the word nor
        its cycles are in the budget.
      - medium
-     - None yet. The runt's cycles must be derived in the latency budget and
-       its worst strobe phase must be in the tests.
+     - The latency budget now lists the runt's cycles, read from simulation
+       at every 25G strobe phase and both receive lanes: header at the editor
+       in 12 (11 at some receive phases) and data words ready to load in 15,
+       16 and 17. Word 0 has no cycle to spare when /S/ leaves at 15 and the
+       next strobe is at 16, and every other word has one.
+       ``fault_priority`` sends two 25G runts, both leaving at 15, one at
+       that worst phase and one with strobes in 15 and 17.
      - top-level case ``fault_priority``, as the design notes describe it.
        They do not say whether it runs at every 25G strobe phase
    * - 33
@@ -371,8 +391,14 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        14 at the earliest, which leaves one cycle against the strobe at 16
        that can follow a /S/ at 12.
      - low
-     - None yet. The budget must state the rule with the next beat and list
-       the first data words.
+     - The budget states the rule with the next beat: a data word is loaded
+       in ``q+3`` at the earliest, ``q`` being the cycle of the next word at
+       the pins, or in ``r+4`` before an end beat whose /T/ is at the pins in
+       ``r``. It lists the first data words, which follow the header out of
+       the holding FIFO. At 10G the header reaches the editor in 10 and words
+       0 and 1 are ready to load in 13 and 15, against 15 and 19 at the
+       earliest, so a /S/ at 12 meets /E/ /T/ in the output register for one
+       cycle and word 0 still has two cycles to spare.
      - not covered yet
    * - 34
      - The 25G table gives the correctionField of a message over Ethernet as
@@ -384,8 +410,12 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        (ready in 16 and due by 17 with /S/ at 15, ready in 17 and due by 18
        with /S/ at 16).
      - low
-     - None yet. The table must give cycle 17 for /S/ at 16 and name both
-       words of a tagged message.
+     - The 25G table gives 16 with /S/ at 15 and 17 with /S/ at 16 for an
+       untagged message, and a row of its own for a tagged one, whose field
+       lies in the second and third payload words and is ready in 17 at
+       either cycle, from the late sum with /S/ at 15. Read from simulation,
+       that word is ready in the cycle it is due with /S/ at 15, so it has
+       no cycle to spare there, not one.
      - top-level case ``ptp_timestamp`` checks the values. The table itself
        is not covered
    * - 35
