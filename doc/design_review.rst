@@ -218,12 +218,12 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        whichever cycle it is. These messages now start in lane 0 where the gap
        rule gives it, and a burst of 64-byte Syncs leaves exactly as a burst
        of plain frames does.
-     - top-level cases ``gap_ready_ptp`` (ready gaps held to the shortest,
-       lane 0 included) and ``ptp_sync_rate`` (lane of every Sync; the case
-       still fails on the loss of its known issue); egress unit test (25G
-       lane-0 messages over Ethernet at both strobes after the load, each
-       correctionField against the test's own sum); assertion
-       ``a_early_matches_stream``
+     - top-level cases ``ptp_sync_lane0_25g`` (fails, known issue),
+       ``gap_ready_ptp`` (ready gaps held to the shortest, lane 0 included)
+       and ``ptp_sync_rate`` (lane of every Sync; the case still fails on the
+       loss of its known issue); egress unit test (25G lane-0 messages over
+       Ethernet at both strobes after the load, each correctionField against
+       the test's own sum); assertion ``a_early_matches_stream``
    * - 21
      - With the 25G launch at cycle 14, the old correctionField of a 25G UDP
        message reaches the editor at cycle 16 and the checksum word is a cycle
@@ -245,7 +245,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        payload words are due. A lane-0 start, whose third payload word can be
        due at the strobe after /S/, still waits until the old values are
        held. The interface gives both rules.
-     - not covered yet
+     - top-level case ``ptp_stored_udp_25g``
    * - 23
      - The interface gave the prefill cap as 224 words with a table to match,
        while the same section said 448, and the design notes kept a paragraph
@@ -317,8 +317,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        fixed before /S/, while the interface takes settings at departure.
      - low
      - None yet. The boundary cycle must be fixed in the interface.
-     - top-level cases ``tx_commit_stored`` and ``tx_commit_boundary`` (both
-       fail, known issues)
+     - top-level cases ``tx_commit_stored``, ``tx_commit_boundary`` and
+       ``tx_commit_sweep`` (all fail, known issues)
    * - 30
      - The requirement that all copies of a multicast frame to idle egresses
        leave in one cycle is narrowed in the interface to egresses of one
@@ -374,8 +374,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        next strobe is at 16, and every other word has one.
        ``fault_priority`` sends two 25G runts, both leaving at 15, one at
        that worst phase and one with strobes in 15 and 17.
-     - top-level case ``fault_priority``, as the design notes describe it.
-       They do not say whether it runs at every 25G strobe phase
+     - top-level case ``runt_phases_25g`` at every 25G strobe phase and in
+       both lanes, and ``fault_priority``
    * - 33
      - The latency budget says that a word at the receive pins in cycle ``p``
        is taken by the editor in ``p+2`` and loaded in ``p+3``. The 10G
