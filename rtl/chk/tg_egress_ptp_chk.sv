@@ -59,12 +59,12 @@ module tg_egress_ptp_chk
   assert property (@(posedge clk) disable iff (!rst_n || editor_flush)
                    patch_done |-> (old_valid_q && departed_q));
 
-  // A lane-0 start sends the sum held a cycle ahead, which must be the one
-  // the strobe picks
+  // A start of the lane held a cycle ahead sends that sum, which must be the
+  // one the strobe picks
   a_early_matches_stream :
   assert property (@(posedge clk) disable iff (!rst_n || editor_flush)
                    early_take |-> (final_correction_q == c_correction))
-  else $error("held lane-0 correctionField %h, stream sum %h", final_correction_q, c_correction);
+  else $error("held correctionField %h, stream sum %h", final_correction_q, c_correction);
 
   // The residence picked by the strobe matches the departure stamp
   a_stream_matches_stamp :

@@ -2,9 +2,10 @@
 // the current frame leaves, a pipeline fed with the look-ahead free-running
 // time works out, in every cycle, the new correctionField and UDP checksum the
 // frame would need if /S/ left in that cycle, for both start lanes, and the
-// strobe that takes /S/ keeps that cycle's result. The lane-0 correctionField
-// is registered a cycle ahead, because a lane-0 start sends its second payload
-// word with that strobe. A frame whose old correctionField comes too late for
+// strobe that takes /S/ keeps that cycle's result. The correctionField is
+// also registered a cycle ahead, for the lane of the /S/ in the output
+// register or else lane 0, because a lane-0 start sends its second payload word
+// with that strobe. A frame whose old correctionField comes too late for
 // this keeps the residence of its departure instead and finishes in one add,
 // with the checksum's carry found against a threshold worked out ahead.
 module tg_ptp_patch
@@ -266,12 +267,15 @@ module tg_ptp_patch
   logic [15:0] final_checksum_q;
   logic stream_take;
   logic early_take;
+  logic early_lane8_q;
+  logic [FR_W:0] early_low_lane0;
+  logic [FR_W:0] early_low_lane8;
   logic [FR_W:0] early_low;
   logic late_correction_take;
   logic late_checksum_take;
 
   assign stream_take = own_start && b_stream_q;
-  assign early_take = stream_take && !start_lane8;
+  assign early_take = stream_take && (early_lane8_q == start_lane8);
   assign late_correction_take = departed_q && held_valid_q && old_valid_q && !correction_valid_q;
   assign late_checksum_take = late_valid_q && old_valid_q && !checksum_valid_q;
 
@@ -330,6 +334,15 @@ module tg_ptp_patch
     end
   end
 
+  // Lane of the sum held ahead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_lane8_q <= 1'b0;
+    end else if (!stream_take && !late_correction_take && !departed_q) begin
+      early_lane8_q <= start_lane8;
+    end
+  end
+
   // Data path
   always_ff @(posedge clk) begin
     if (frame_start) begin
@@ -346,8 +359,8 @@ module tg_ptp_patch
     a_lane0_q <= FR_W'(add_split(fr_ahead, base_lane0_q, 1'b0));
     a_lane8_q <= FR_W'(add_split(fr_ahead, base_lane8_q, 1'b0));
 
-    {b_carry_lane0_q, b_low_lane0_q} <= early_low;
-    {b_carry_lane8_q, b_low_lane8_q} <= add_split(old_correction_q[FR_W-1:0], a_lane8_q, 1'b0);
+    {b_carry_lane0_q, b_low_lane0_q} <= early_low_lane0;
+    {b_carry_lane8_q, b_low_lane8_q} <= early_low_lane8;
     b_mod_lane0_q <= fold_residence(a_lane0_q);
     b_mod_lane8_q <= fold_residence(a_lane8_q);
 
@@ -365,7 +378,7 @@ module tg_ptp_patch
     late_threshold_q <= FR_W'(add_split(~held_residence, '0, 1'b1));
     late_mod_q <= fold_residence(held_residence);
 
-    // Before /S/ leaves, the register holds the lane-0 sum of the cycle
+    // Before /S/ leaves, the register holds the sum of the cycle
     if (stream_take) begin
       final_correction_q <= c_correction;
     end else if (late_correction_take) begin
@@ -382,9 +395,11 @@ module tg_ptp_patch
     end
   end
 
-  // A lane-0 start takes the word after /S/ with the strobe, so the held sum
-  // is ready in that cycle
-  assign early_low = add_split(old_correction_q[FR_W-1:0], a_lane0_q, 1'b0);
+  // The word after /S/ may go with the strobe that takes /S/ when the held sum
+  // is of that lane. A /S/ loaded in the cycle before finds the lane-0 sum.
+  assign early_low_lane0 = add_split(old_correction_q[FR_W-1:0], a_lane0_q, 1'b0);
+  assign early_low_lane8 = add_split(old_correction_q[FR_W-1:0], a_lane8_q, 1'b0);
+  assign early_low = start_lane8 ? early_low_lane8 : early_low_lane0;
   assign correction_ready = correction_valid_q || early_take;
   assign checksum_ready = checksum_valid_q;
   assign new_correction = final_correction_q;
