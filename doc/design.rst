@@ -722,17 +722,19 @@ three-stage pipeline in ``tg_ptp_patch`` runs every cycle:
        compensation, less the header stamp (48-bit adds)
    * - B (cycle t-1)
      - low 48 bits of old correctionField plus residence, with the carry, and
-       the residence folded modulo 0xFFFF, both lanes. The whole lane-0
-       correctionField is written into the result register.
+       the residence folded modulo 0xFFFF, both lanes. A whole
+       correctionField is written into the result register, for lane 8 when
+       the transmit output register holds a lane-8 /S/ and for lane 0
+       otherwise.
    * - C (cycle t)
      - lane picked from the /S/ in the output register, high 16 bits
        incremented by the carry, checksum updated
 
 When the strobe takes the frame's /S/ in cycle t, the result of cycle t is
 kept, and the patched words can leave from cycle t+1. This needs the old
-correctionField by cycle t-2 and the header by cycle t-4. The lane-0
-correctionField of cycle t is in the result register already in cycle t, and
-a word that holds it may leave in that cycle (see below).
+correctionField by cycle t-2 and the header by cycle t-4. The correctionField
+of cycle t is often in the result register already in cycle t, and a word that
+holds it may then leave in that cycle (see below).
 
 A UDP checksum changes by the residence modulo 0xFFFF, less one if the
 correctionField wraps past 2\ :sup:`64`, because 2\ :sup:`16` is one modulo
@@ -749,15 +751,20 @@ latest after the first four words or the end.
 A lane-0 start takes the frame's second payload word with the strobe that
 takes /S/, and in an event message over Ethernet that word holds
 correctionField bytes (bytes 22 to 33, tagged or not). This is why stage B
-writes the lane-0 correctionField into the result register while /S/ has not
-left. In the cycle whose strobe takes a lane-0 /S/ the register holds the
-value for exactly that cycle, so the editor lets the word go to the framer in
-that cycle, and the framer sends it on without queueing it. At 25G the strobe
-that takes a loaded /S/ word comes one or two cycles after the load, and at
-10G up to five, so the value needed is always the one of the strobe's own
-cycle. An assertion compares the register with stage C's lane-0 result at
-every such start. The UDP checksum is in the third payload word or later, so
-it still comes from stage C one cycle after /S/.
+writes a whole correctionField into the result register while /S/ has not
+left, for the lane of the /S/ in the transmit output register, or for lane 0
+when that register holds none. In the cycle whose strobe takes /S/ the
+register holds the value for exactly that cycle if its lane is right, which
+is always so for lane 0, and for lane 8 when the /S/ word was loaded two or
+more cycles before. The editor then lets the word go to the framer in that
+cycle. At 25G the strobe that takes a loaded /S/ word comes one or two cycles
+after the load, and at 10G up to five, so the value needed is always the one
+of the strobe's own cycle. A lane-8 start does not need the value so soon,
+since its second payload word is due a strobe later, but a short message then
+leaves the editor a cycle sooner and the next frame can start a word earlier.
+An assertion compares the register with stage C's result at every such start.
+The UDP checksum is in the third payload word or later, so it still comes from
+stage C one cycle after /S/.
 
 A frame read from the buffer may start in lane 8 in the cycle in which its
 first word passes from the editor into the framer, because that word is only

@@ -210,10 +210,10 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        Ethernet start in lane 8 only, so back-to-back 64-byte Syncs get gaps
        of 8 and 24 bytes in turn and leave at about 95.5% of line rate.
      - medium
-     - Fixed. While /S/ has not left, the patch writes the lane-0
-       correctionField of each cycle into its result register one cycle
-       ahead, and the editor lets the word after a lane-0 /S/ go with the
-       strobe that takes /S/. Such a strobe comes one or two cycles after the
+     - Fixed. While /S/ has not left, the patch writes the correctionField
+       of each cycle into its result register one cycle ahead, for lane 0, or
+       for lane 8 once a lane-8 /S/ is loaded, and the editor lets the word
+       after a lane-0 /S/ go with the strobe that takes /S/. Such a strobe comes one or two cycles after the
        /S/ word is loaded at 25G, and the register holds the value of
        whichever cycle it is. These messages now start in lane 0 where the gap
        rule gives it, and a burst of 64-byte Syncs leaves exactly as a burst
