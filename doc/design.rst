@@ -834,14 +834,16 @@ checksum is still bound by the three cycles after /S/ of the late sum:
        cycle ``t``, the header being there by ``t-2``)
      - ``t+1``
    * - correctionField over Ethernet, untagged (second payload word, due by
-       ``t+2``), ready from the pipeline in ``t+1``
-     - 16 with /S/ at 15, 17 with /S/ at 16
+       ``t+2``). With /S/ at 15 it comes from the pipeline in ``t+1``. With
+       /S/ at 16 the /S/ word was loaded two cycles before, so the value held
+       ahead goes with the strobe in ``t``.
+     - 16
    * - correctionField over Ethernet, tagged (bytes 26 to 33, in the second
        payload word, due by ``t+2``, and the third, due by ``t+3``). The old
        value is whole only with the third data beat, in cycle 14, so with /S/
-       at 15 it takes the late sum (``t+2``) and with /S/ at 16 the pipeline
-       (``t+1``).
-     - 17
+       at 15 it takes the late sum (``t+2``) and with /S/ at 16 the value held
+       ahead (``t``).
+     - 17 with /S/ at 15, 16 with /S/ at 16
    * - UDP checksum (third payload word) ready, two cycles after the old field
        and three after /S/, needed by ``t+3``
      - 18 or 19
@@ -978,20 +980,20 @@ data word ``k-1``.
      - 25G runt of 40 bytes
    * - header at the editor
      - 10
-     - 11
-     - 12 (11 at some receive phases)
+     - 11 (10 at some phases)
+     - 12 (11 or 13 at some phases)
    * - data word 0 (bytes 0 to 15) ready to load
      - 13
      - 14
-     - 15
-   * - data word 1 ready to load
-     - 15
-     - 15
-     - 16
+     - 15 (16 with the header at 13)
+   * - data word 1 ready to load (bound by the next word at the pins)
+     - 15 or 16
+     - 15 or 16
+     - 16 (17)
    * - end word ready to load
      -
      -
-     - 17
+     - 17 (18)
    * - /S/ leaves (lane 8)
      - 12 to 16
      - 15 or 16
@@ -1014,10 +1016,11 @@ the transmit output register holds /E/ /T/ for one cycle, and word 0 is loaded
 in 13, three cycles before the next strobe can come. At 25G every word here has
 at least a cycle to spare, except the runt's word 0 when /S/ leaves at 15 and
 the next strobe is at 16. The runt's header reaches the editor a cycle later
-than a longer frame's at most receive phases, so its word 0 is loaded in 15,
-in the cycle of the strobe that takes /S/, with no cycle to spare. Its end
-word comes from the residue a cycle after its end beat, in 17, and has a
-cycle to spare.
+than a longer frame's at most phases, so its word 0 is loaded in 15, in the
+cycle of the strobe that takes /S/, with no cycle to spare. At a few phases
+the header came in 13, always with /S/ at 16, and word 0 then has no cycle to
+spare when the next strobe is at 17. Its end word comes from the residue a
+cycle after its end beat and has a cycle to spare.
 ``fault_priority`` sends two 25G runts (40 bytes and the FCS). Both leave at
 15, one at a phase with strobes in 15 and 17 and one at the phase with strobes
 in 15 and 16, which is the worst one. ``runt_phases_25g`` runs every strobe

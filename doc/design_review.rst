@@ -218,8 +218,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        whichever cycle it is. These messages now start in lane 0 where the gap
        rule gives it, and a burst of 64-byte Syncs leaves exactly as a burst
        of plain frames does.
-     - top-level cases ``ptp_sync_lane0_25g`` (fails, known issue),
-       ``gap_ready_ptp`` (ready gaps held to the shortest, lane 0 included)
+     - top-level cases ``ptp_sync_lane0_25g``, ``gap_ready_ptp`` (ready gaps held to the shortest, lane 0 included)
        and ``ptp_sync_rate`` (lane of every Sync; the case still fails on the
        loss of its known issue); egress unit test (25G lane-0 messages over
        Ethernet at both strobes after the load, each correctionField against
@@ -369,9 +368,11 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - medium
      - The latency budget now lists the runt's cycles, read from simulation
        at every 25G strobe phase and both receive lanes: header at the editor
-       in 12 (11 at some receive phases) and data words ready to load in 15,
-       16 and 17. Word 0 has no cycle to spare when /S/ leaves at 15 and the
-       next strobe is at 16, and every other word has one.
+       in 12 (11 or 13 at some phases) and data words ready to load in 15, 16
+       and 17 (a cycle later with the header at 13, seen only with /S/ at
+       16). Word 0 has no cycle to spare when /S/ leaves at 15 and the next
+       strobe is at 16, or with the header at 13 when the strobes after /S/
+       at 16 come at 17, and every other word has one.
        ``fault_priority`` sends two 25G runts, both leaving at 15, one at
        that worst phase and one with strobes in 15 and 17.
      - top-level case ``runt_phases_25g`` at every 25G strobe phase and in
@@ -396,7 +397,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        the pins, or in ``r+4`` before an end beat whose /T/ is at the pins in
        ``r``. It lists the first data words, which follow the header out of
        the holding FIFO. At 10G the header reaches the editor in 10 and words
-       0 and 1 are ready to load in 13 and 15, against 15 and 19 at the
+       0 and 1 are ready to load in 13 and 15 or 16, against 15 and 19 at the
        earliest, so a /S/ at 12 meets /E/ /T/ in the output register for one
        cycle and word 0 still has two cycles to spare.
      - not covered yet
@@ -410,12 +411,15 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        (ready in 16 and due by 17 with /S/ at 15, ready in 17 and due by 18
        with /S/ at 16).
      - low
-     - The 25G table gives 16 with /S/ at 15 and 17 with /S/ at 16 for an
-       untagged message, and a row of its own for a tagged one, whose field
-       lies in the second and third payload words and is ready in 17 at
-       either cycle, from the late sum with /S/ at 15. Read from simulation,
-       that word is ready in the cycle it is due with /S/ at 15, so it has
-       no cycle to spare there, not one.
+     - The 25G table gives each case with its source. For an untagged
+       message the field is ready in 16 with /S/ at 15 (the pipeline, ``t+1``)
+       and with /S/ at 16, where it would have been 17 before the fix of row
+       20 and is now the value held a cycle ahead, sent with the strobe. A
+       tagged message has a row of its own, with the field in the second and
+       third payload words, ready in 17 with /S/ at 15 (the late sum) and in
+       16 with /S/ at 16. Read from simulation, its second word is ready in
+       the cycle it is due with /S/ at 15, so it has no cycle to spare there,
+       not one.
      - top-level case ``ptp_timestamp`` checks the values. The table itself
        is not covered
    * - 35
