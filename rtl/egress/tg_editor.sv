@@ -610,8 +610,8 @@ module tg_editor
       (parse.event_known && !patch_frame);
 
   // A message over UDP may start in lane 8 in the cycle its old values are
-  // due, because its checksum word is loaded no sooner than the third strobe
-  // after /S/, when the late sum over the held residence is ready
+  // due. After a lane-8 /S/ its checksum and correctionField words are not
+  // due before the late sum over the held residence has them.
   assign editor_lane8_ok = editor_launch_ok || (patch_frame && parse.ptp_over_udp &&
       !captured_q && (state_q == EDIT_BODY) && (beat_count_q == correction_last[6:4]));
 
