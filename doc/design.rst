@@ -744,9 +744,9 @@ sum.
 Frames read from the buffer meet that condition by construction: with the
 correction on, the framer does not start such a frame until the editor holds
 its old correctionField, or knows that it has nothing to correct. The parser
-knows that once the EtherType, the IPv4 protocol or the UDP port rules an
-event message out, which is after the first word for most frames, and at the
-latest after the first four words or the end.
+knows that once the EtherType, the IPv4 protocol, the UDP port or the PTP
+message type rules an event message out, which is after the first word for
+most frames, and at the latest after the first four words or the end.
 
 A lane-0 start takes the frame's second payload word with the strobe that
 takes /S/, and in an event message over Ethernet that word holds
