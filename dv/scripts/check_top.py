@@ -276,15 +276,15 @@ def strobe_after(cycle, count, speed, phase):
     return cycle
 
 
-def allowed_gaps(end_lane, deficit, lane8_only):
+def allowed_gaps(end_lane, deficit):
     """Gaps that the second gap rule allows after a /T/ in end_lane, for a frame that is ready.
 
     A frame read from the buffer may also take lane 8 when the shortest gap puts /S/ in lane 0.
     """
     starts = [start for start in range(8, 72, 8) if start > end_lane
-              and start - end_lane >= deficit + 5 and (start % 16 == 8 or not lane8_only)]
+              and start - end_lane >= deficit + 5]
     shortest = starts[0] - end_lane
-    if (end_lane + shortest) % 16 == 0 and not lane8_only:
+    if (end_lane + shortest) % 16 == 0:
         return (shortest, shortest + 8)
     return (shortest,)
 
@@ -303,9 +303,6 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
     tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
     changed = {command[3] for command in scenario["commands"] if command[0] == "speed"}
     copies = {id(frame): copy for copy, frame in matcher.matched}
-    # A case may hold PTP event messages over Ethernet to the gap rule without their lane-8
-    # exception at 25G
-    lane0_ptp = scenario.get("notes", {}).get("ptp_lane0", False)
     matcher.ready_checked = []
     sent_to = {}
     for copy in expected.copies:
@@ -360,10 +357,7 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
                                        tx_phase[frame.port])
         if ready + READY_FRAMER > ahead_end_cycle:
             continue
-        parsed = eth.Parsed(frame.data)
-        lane8_only = (speed == tb.SPEED_25G and copy.ptp and parsed.ptp_event
-                      and parsed.udp_offset is None and not lane0_ptp)
-        allowed = allowed_gaps(ahead_position % 16, before, lane8_only)
+        allowed = allowed_gaps(ahead_position % 16, before)
         starts = [(ahead_position + gap) % 16 for gap in allowed]
         matcher.ready_checked.append((copy, frame, allowed, starts))
         tally.check("gap-ready", frame.gap in allowed,

@@ -39,7 +39,7 @@ module tg_editor
     output logic editor_idle,
     output logic editor_in_body,
     output logic editor_launch_ok,
-    output logic editor_lane0_ok,
+    output logic editor_lane8_ok,
     output logic [WORD_CNT_W-1:0] editor_prefill_words
 );
 
@@ -607,12 +607,12 @@ module tg_editor
   // held, so the sum for its departure cycle is ready when its /S/ leaves.
   // Fast-path copies launch on their own cycle and are not held.
   assign editor_launch_ok = !ptp_on_q || (state_q != EDIT_BODY) || captured_q ||
-      ((beat_count_q >= 3'(PARSE_BEATS)) && !patch_frame);
+      (parse.event_known && !patch_frame);
 
-  // At 25G the second payload word is loaded in the cycle whose strobe takes a
-  // lane-0 /S/, before the sum for that cycle is held, so a frame with
-  // correctionField bytes in that word starts in lane 8
-  assign editor_lane0_ok = !(patch_frame && (port_speed == SPEED_25G) &&
-                             (correction_out < LEN_W'(2 * LANES)));
+  // A message over UDP may start in lane 8 in the cycle its old values are
+  // due. After a lane-8 /S/ its checksum and correctionField words are not
+  // due before the late sum over the held residence has them.
+  assign editor_lane8_ok = editor_launch_ok || (patch_frame && parse.ptp_over_udp &&
+      !captured_q && (state_q == EDIT_BODY) && (beat_count_q == correction_last[6:4]));
 
 endmodule

@@ -28,7 +28,7 @@ module tg_framer
     output logic payload_ready,
 
     input logic stored_ready,
-    input logic lane0_allowed,
+    input logic stored_lane8_ready,
 
     input logic pcs_tx_strobe,
     output tg_xgmii_t pcs_tx_word,
@@ -180,9 +180,9 @@ module tg_framer
   assign armed_due = armed_q && launch_due(armed_sof_q, armed_speed_q, cycle_now);
 
   // Lane 0 needs the first eight payload bytes, so only frames from the buffer
-  // use it, and only when the editor allows it for this frame
+  // use it
   assign start_lane0_request = desc_valid_q && !armed_q && stored_ready &&
-      head_valid && head.beat.sop && lane0_allowed;
+      head_valid && head.beat.sop;
 
   // Lane 8 requests
   always_comb begin
@@ -196,8 +196,12 @@ module tg_framer
         // Only the bypass is sure to keep up with the line. A frame read from
         // the buffer, cut-through or not, can be slowed by the bypass and the
         // other streams of its ingress, so it waits for the prefill or its end.
-        start_request_now   = stored_ready && head_valid && head.beat.sop;
-        start_request_after = stored_ready && second_sop;
+        // A lane-8 start needs its first word only at the next load, so the
+        // word may still be on its way in from the editor.
+        start_request_now = stored_lane8_ready &&
+            (head_valid ? head.beat.sop : (payload_take && payload.sop));
+        start_request_after = stored_lane8_ready &&
+            (second_sop || (queue_count_q == QUEUE_W'(1) && payload_take && payload.sop));
       end
     end
   end
