@@ -1,6 +1,9 @@
 Tugtupite-LLS design review
 ===========================
 
+Rows 38 to 43 come from a review of the chained reads of one queue and of the
+reservation's ready flag and reserved multicast set, worked through from the
+requirements, the interface specification and the design notes alone.
 Before design work the architecture was worked through case by case, looking
 for operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets were recomputed. Each row below is a case in
@@ -18,7 +21,8 @@ the design notes alone. Row 31 stands as a
 written departure, and rows 31 to 34 are in the README's known issues.
 Rows 35 and 36 were open faults of the lookup, now fixed, and their fixes have
 not had a review of their own. Row 37 was an open fault of the buffer manager,
-now fixed, and its fix has not had a review of its own either.
+now fixed, and its fix has not had a review of its own either. None of rows
+38 to 43 is fixed, and only row 43 is in the README's known issues.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -423,6 +427,98 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        shows no other request for the egress and the stream has read fewer
        than 64 words since its grant.
      - top-level cases ``ptp_sync_rate`` (plain burst) and ``burst_rate``
+   * - 38
+     - Ingresses 0 and 1 of the 4-port build both hold a multicast head with
+       copies to egresses 2 and 3 (one speed), both egresses busy for longer
+       than ``RESERVE_AGE``. Ingress 0 reserves its copy to 2 and ingress 1
+       its copy to 3, and both reservations are ready. Egress 2 last served
+       ingress 0 and egress 3 last served ingress 1, so egress 2 picks
+       ingress 1 and egress 3 picks ingress 0. Neither ingress holds the grant
+       of its reserved egress, and a reserved set is taken whole or not at
+       all, so neither accepts. Pointers move only on accept, so the picks
+       never change, and once the grants have stood a cycle the fast path
+       cannot take either egress. Both egresses stay idle for good and every
+       multicast frame behind the two heads is lost at admission. With a
+       single such reservation the other egress of the set is still held
+       idle by its standing grant until the reserved egress comes round,
+       which the ``2N + 8`` cycles per ingress of the bound do not allow for.
+       The proved counts (watches while waiting, grants of the egress to
+       others) stay at zero in this wait, so they do not exclude it.
+     - high
+     - Not fixed. A standing grant that an ingress cannot accept, because
+       its reserved egress is not granted in the same cycle, must be let go
+       so that the egress's pointer moves on.
+     - not covered yet
+   * - 39
+     - A 25G ingress with MTU 9,216 chains copies to egress 5, granted at 10G
+       with 4 budget units, beside two read streams to other 10G egresses
+       (12 units in all), while 65-byte frames to idle egresses fill the
+       bypass. A ``COMMIT`` sets port 5 to 25G, and a 9,216-byte copy is then
+       chained. The stream keeps its 10G budget, so the three streams share
+       about 0.105 words a cycle each, while the chained copy gets the 25G
+       prefill of 441 words, which assumes at most one other stream (0.158).
+       Launched at 441 of its 577 words, it drains in about 952 cycles while
+       some 100 more arrive, so it runs dry about 36 words before its end.
+       No prefill up to the 448 cap would do. Without chaining only a copy
+       granted before the ``COMMIT`` can meet this, and chaining carries it to
+       copies taken hundreds of cycles later.
+     - high
+     - Not fixed. The chain must end when the egress speed differs from the
+       one the stream was granted at.
+     - not covered yet
+   * - 40
+     - A 10G ingress stores a 9,216-byte frame for a 25G egress (10G to 25G is
+       stored first, prefill 261 words from k = 7). A ``COMMIT`` then sets the
+       ingress to 25G and 65-byte frames to idle egresses fill its bypass
+       (68% of the cycles) while the copy is read beside one other stream.
+       The prefill follows the speed in the frame's read facts, taken at its
+       SOF, while the bypass share follows the port's speed now. The copy gets
+       about 0.158 words a cycle, not the 0.363 that k = 7 assumes, and runs
+       dry about 165 words before its end. A 1,518-byte frame (prefill 50)
+       runs dry about 21 words early. This does not depend on chaining.
+     - high
+     - Not fixed. The prefill must take the larger bypass share of the two
+       ingress speeds, or the ingress speed at the copy's start.
+     - not covered yet
+   * - 41
+     - Ingress 3 chains 64-byte copies to 10G egress 7 when port 7 is put in
+       soft reset for 20 cycles. The conditions for a chain do not include
+       that both ports run, since the head's own eligibility and the chain map
+       leave out the enable map that the request stage applies. Heads queued
+       before the restart are then chained and sent into the discarding
+       egress without a ``CNT_DROP_DISABLED`` count, and after the restart
+       the next chained header ends the discard, so a copy queued long before
+       the restart leaves on the wire. The interface drops every such copy at
+       its queue head and counts it. A soft reset of ingress 3 during the
+       chain does the same to the frames it received before the stop.
+     - medium
+     - Not fixed. A chain must need both ports running and must leave to
+       the drop a head that is counted for dropping.
+     - not covered yet
+   * - 42
+     - ``X`` is taken as about 660 cycles from a 10G egress's line rate with
+       the trailer off. With the append trailer the same 63 words and a
+       1,518-byte copy take about 718 cycles on the wire. A stream from a 25G
+       ingress to a 10G egress beside two other 10G streams and a full bypass
+       reads about 0.105 words a cycle, the rate the prefill table uses, so
+       63 words and a 96-word copy take about 1,511 cycles (913 for one
+       copy, so the earlier 400 was low as well). With ``X`` = 1,517 the
+       bound is 8,466,688 cycles in the 32-port build and 76,480 in the
+       4-port build, against 6,601,856 and 35,344 in the interface
+       specification.
+     - low
+     - Not fixed. ``X`` must be taken from the slowest guaranteed read rate.
+     - not covered yet
+   * - 43
+     - Uniform random unicast of 64-byte frames at 90% load. Each egress
+       takes copies from several ingresses, so the chain map stays closed and
+       every copy needs its own grant and read. The README measures copies
+       from different ingresses about 13 cycles apart at one egress, about
+       66% of line rate, so the queues grow until admission drops frames,
+       and chaining does not change this case.
+     - high
+     - Not fixed. Listed in the README's known issues.
+     - top-level case ``uniform_random_sustained`` (76.3% delivered)
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
@@ -456,3 +552,19 @@ agreement of the two documents on ``L``, the latency bound, the prefill cap,
 the lanes and the wait of a stored copy for its old correctionField. The
 documents do not say where the first four words of a stored PTP frame wait
 while the framer holds its /S/ back, so that wait was not worked through.
+
+The review of chained reads and of the reservation recomputed, and found to
+hold, the counts of the service bound (64 rounds and 33 grants in the 32-port
+build, 8 and 5 in the 4-port build), the bound in cycles from the interface's
+formula with ``X`` = 660 (6,601,856 and 35,344 cycles), ``X`` itself when the
+stream keeps up with a 10G egress with the trailer off (63 words of short
+copies and a 1,518-byte copy take 656 to 665 cycles on the wire), the 13
+copies of 64 bytes that a stream carries within its 64 words, and the rate of
+such a chain at 25G (65 beats and one round in about 80 cycles against 113 at
+the line rate, and a 1,518-byte copy read in about 96 cycles against 159). A
+competing request sees at most one more copy chained, because the chain map
+lags it by two cycles and chains on one stream are at least five cycles apart.
+The prefill values of both tables (80, 68, 50, 14 and 96 words at MTU 1,518,
+441, 369, 261, 45 and 448 at 9,216) and the 455 and 462-word sums against the
+512-word egress FIFO hold for a chained copy as for a granted one, apart from
+the speed changes of rows 39 and 40.
