@@ -1,7 +1,7 @@
 Tugtupite-LLS design review
 ===========================
 
-Rows 38 to 43 come from a review of the chained reads of one queue and of the
+Rows 38 to 44 come from a review of the chained reads of one queue and of the
 reservation's ready flag and reserved multicast set, worked through from the
 requirements, the interface specification and the design notes alone.
 Before design work the architecture was worked through case by case, looking
@@ -22,7 +22,7 @@ written departure, and rows 31 to 34 are in the README's known issues.
 Rows 35 and 36 were open faults of the lookup, now fixed, and their fixes have
 not had a review of their own. Row 37 was an open fault of the buffer manager,
 now fixed, and its fix has not had a review of its own either. None of rows
-38 to 43 is fixed, and only row 43 is in the README's known issues.
+38 to 44 is fixed, and only row 43 is in the README's known issues.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -433,7 +433,9 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        than ``RESERVE_AGE``. Ingress 0 reserves its copy to 2 and ingress 1
        its copy to 3, and both reservations are ready. Egress 2 last served
        ingress 0 and egress 3 last served ingress 1, so egress 2 picks
-       ingress 1 and egress 3 picks ingress 0. Neither ingress holds the grant
+       ingress 1 and egress 3 picks ingress 0. The rest of a reserved set asks
+       with the reserved copy, as the design notes have it, because taking it
+       alone would spend the reserved stream. Neither ingress holds the grant
        of its reserved egress, and a reserved set is taken whole or not at
        all, so neither accepts. Pointers move only on accept, so the picks
        never change, and once the grants have stood a cycle the fast path
@@ -502,8 +504,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        ingress to a 10G egress beside two other 10G streams and a full bypass
        reads about 0.105 words a cycle, the rate the prefill table uses, so
        63 words and a 96-word copy take about 1,511 cycles (913 for one
-       copy, so the earlier 400 was low as well). With ``X`` = 1,517 the
-       bound is 8,466,688 cycles in the 32-port build and 76,480 in the
+       copy, so the earlier 400 was low as well). With ``X`` = 1,511 the
+       bound is 8,453,632 cycles in the 32-port build and 76,192 in the
        4-port build, against 6,601,856 and 35,344 in the interface
        specification.
      - low
@@ -519,6 +521,20 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - high
      - Not fixed. Listed in the README's known issues.
      - top-level case ``uniform_random_sustained`` (76.3% delivered)
+   * - 44
+     - Ingress 2 reserves a copy while all three of its read streams are busy.
+       The next cycle the request stage masks the copy's request with the
+       reservation in force and drops it, because no stream is free. Read
+       as written, "ready from the cycle after the request is first masked
+       with the reservation in force" sets ``reserve_ready`` a cycle later,
+       hundreds of cycles before a stream frees, while the interface also
+       says that the flag means the reservation holds a stream and the budget.
+       A checker that counts grants of the egress to others from the earlier
+       cycle can count more than ``N`` without a fault in the design.
+     - low
+     - Not fixed. Both documents must say that the flag rises the cycle
+       after the reserved copy's request first passes the mask.
+     - not covered yet
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
