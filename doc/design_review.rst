@@ -461,9 +461,12 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        prefill of 441 words, which assumes at most one other stream (0.158).
        Launched at 441 of its 577 words, it drains in about 952 cycles while
        some 100 more arrive, so it runs dry about 36 words before its end.
-       No prefill up to the 448 cap would do. Without chaining only a copy
-       granted before the ``COMMIT`` can meet this, and chaining carries it to
-       copies taken hundreds of cycles later.
+       No prefill up to the 448 cap would do. At a 10G ingress the same
+       ``COMMIT`` gives a stored 9,216-byte copy a prefill of 261 words
+       (k = 7, one other stream) while three streams share about 0.243 words
+       a cycle, and it runs dry about 84 words early. Without chaining only a
+       copy granted before the ``COMMIT`` can meet this, and chaining carries
+       it to copies taken hundreds of cycles later.
      - high
      - Not fixed. The chain must end when the egress speed differs from the
        one the stream was granted at.
@@ -505,7 +508,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        reads about 0.105 words a cycle, the rate the prefill table uses, so
        63 words and a 96-word copy take about 1,511 cycles (913 for one
        copy, so the earlier 400 was low as well). With ``X`` = 1,511 the
-       bound is 8,453,632 cycles in the 32-port build and 76,192 in the
+       formula gives 8,453,632 cycles in the 32-port build and 76,192 in the
        4-port build, against 6,601,856 and 35,344 in the interface
        specification.
      - low
