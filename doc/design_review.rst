@@ -428,9 +428,9 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        than 64 words since its grant.
      - top-level cases ``ptp_sync_rate`` (plain burst) and ``burst_rate``
    * - 38
-     - Ingresses 0 and 1 of the 4-port build both hold a multicast head with
-       copies to egresses 2 and 3 (one speed), both egresses busy for longer
-       than ``RESERVE_AGE``. Ingress 0 reserves its copy to 2 and ingress 1
+     - Ingresses 0 and 1 of the 4-port build, every port at 10G, both hold a
+       multicast head with copies to egresses 2 and 3, both egresses busy for
+       longer than ``RESERVE_AGE``. Ingress 0 reserves its copy to 2 and ingress 1
        its copy to 3, and both reservations are ready. Egress 2 last served
        ingress 0 and egress 3 last served ingress 1, so egress 2 picks
        ingress 1 and egress 3 picks ingress 0. The rest of a reserved set asks
@@ -439,8 +439,9 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        of its reserved egress, and a reserved set is taken whole or not at
        all, so neither accepts. Pointers move only on accept, so the picks
        never change, and once the grants have stood a cycle the fast path
-       cannot take either egress. Both egresses stay idle for good and every
-       multicast frame behind the two heads is lost at admission. With a
+       cannot take either egress. Both egresses stay idle for as long as no
+       other ingress asks for them, and the multicast frames behind the two
+       heads fill the buffers and are then dropped at admission. With a
        single such reservation the other egress of the set is still held
        idle by its standing grant until the reserved egress comes round,
        which the ``2N + 8`` cycles per ingress of the bound do not allow for.
