@@ -498,8 +498,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        its queue head and counts it. A soft reset of ingress 3 during the
        chain does the same to the frames it received before the stop.
      - medium
-     - Not fixed. A chain must need both ports running and must leave to
-       the drop a head that is counted for dropping.
+     - Not fixed. A chain must need both ports running, and a head counted
+       for a drop must be dropped rather than chained.
      - not covered yet
    * - 42
      - ``X`` is taken as about 660 cycles from a 10G egress's line rate with
