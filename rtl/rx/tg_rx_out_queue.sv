@@ -1,6 +1,8 @@
 // Output queue of the receive MAC, two writes and one read a cycle.
-// An eop beat waits at the head until its FCS verdict has been written into
-// it, one cycle after the beat entered the queue.
+// An eop beat waits at the head until its FCS verdict has arrived, one cycle
+// after the beat entered the queue. The verdict is held in a register of its
+// own for a cycle, which covers a read of that beat, and is then written into
+// the entry, so the CRC compare that produces it ends at a plain flop.
 module tg_rx_out_queue
   import tg_pkg::*;
 #(
@@ -32,6 +34,9 @@ module tg_rx_out_queue
   logic [INDEX_W-1:0] write_q;
   logic [INDEX_W-1:0] read_q;
   logic [COUNT_W-1:0] count_q;
+  logic verdict_valid_q;
+  logic [INDEX_W-1:0] verdict_index_q;
+  logic verdict_err_q;
 
   logic [INDEX_W-1:0] write_next;
   logic read;
@@ -57,9 +62,22 @@ module tg_rx_out_queue
         beat_q[write_next]  <= queue_wbeat[1];
         cycle_q[write_next] <= queue_wcycle;
       end
-      if (queue_patch) begin
-        beat_q[queue_patch_index].err <= queue_patch_err;
+      if (verdict_valid_q) begin
+        beat_q[verdict_index_q].err <= verdict_err_q;
       end
+    end
+  end
+
+  // Verdict of the last cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_valid_q <= 1'b0;
+      verdict_index_q <= '0;
+      verdict_err_q   <= 1'b0;
+    end else begin
+      verdict_valid_q <= queue_patch;
+      verdict_index_q <= queue_patch_index;
+      verdict_err_q   <= queue_patch_err;
     end
   end
 
@@ -88,10 +106,17 @@ module tg_rx_out_queue
     end
   end
 
-  assign queue_windex = write_q;
-  assign queue_count = count_q;
+  assign queue_windex  = write_q;
+  assign queue_count   = count_q;
   assign rx_beat_valid = read;
-  assign rx_beat = beat_q[read_q];
+
+  always_comb begin
+    rx_beat = beat_q[read_q];
+    if (verdict_valid_q && (verdict_index_q == read_q)) begin
+      rx_beat.err = verdict_err_q;
+    end
+  end
+
   assign rx_sof_cycle = cycle_q[read_q];
 
 endmodule
