@@ -65,6 +65,9 @@ module tg_rx_decode
   logic [LANES-1:0] lane_term;
 
   logic [POS_W-1:0] end_pos;
+  logic end_any;
+  logic end_below_half;
+  logic end_to_half;
   logic [POS_W-1:0] end_pos_high;
   logic error_below_end_high;
 
@@ -105,6 +108,12 @@ module tg_rx_decode
     end
   end
 
+  // The same facts of end_pos straight from the lanes, which keeps the
+  // priority encoder and a compare off the paths from the port pins
+  assign end_any = |lane_end;
+  assign end_below_half = |lane_end[HALF_LANES-1:0];
+  assign end_to_half = |lane_end[HALF_LANES:0];
+
   // Start characters, with no control character in the preamble lanes
   assign start0_ok = word_ctrl[0] && (word_data[7:0] == XGMII_START) &&
       (word_ctrl[HALF_LANES-1:1] == '0);
@@ -120,13 +129,19 @@ module tg_rx_decode
   logic frame_end;
   logic end_code;
   logic [LEN_W-1:0] count_next;
+  logic remaining_near;
+  logic taken_to_half;
 
+  // The MTU cut compares only the low bits of the remaining count with the
+  // word's bytes, once the high bits, straight from their register, are zero
   assign word_in = pcs_rx_valid && !rx_block;
   assign frame_active = (state_q == RX_FRAME);
   assign bytes_in = end_pos;
-  assign over = (LEN_W'(bytes_in) > remaining_q);
-  assign bytes_taken = over ? POS_W'(remaining_q) : bytes_in;
-  assign frame_end = (end_pos < POS_W'(LANES)) || over;
+  assign remaining_near = (remaining_q[LEN_W-1:POS_W] == '0);
+  assign over = remaining_near && (bytes_in > remaining_q[POS_W-1:0]);
+  assign bytes_taken = over ? remaining_q[POS_W-1:0] : bytes_in;
+  assign taken_to_half = over ? (remaining_q[POS_W-1:0] <= POS_W'(HALF_LANES)) : end_to_half;
+  assign frame_end = end_any || over;
   // Only characters up to the MTU cut count as code errors
   logic error_taken;
 
@@ -139,8 +154,7 @@ module tg_rx_decode
     end
   end
 
-  assign end_code = error_taken ||
-      (!over && (end_pos < POS_W'(LANES)) && !lane_term[end_pos[LANE_W-1:0]]);
+  assign end_code   = error_taken || (!over && end_any && !lane_term[end_pos[LANE_W-1:0]]);
   assign count_next = count_q + LEN_W'(bytes_taken);
 
   // Start of a new frame
@@ -155,7 +169,7 @@ module tg_rx_decode
   assign room = (queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - START_ROOM));
   assign start_is_lane8 = !(start0_ok && !busy);
   assign start_now = word_in && room &&
-      ((!busy && (start0_ok || start8_ok)) || (busy && start8_ok && (end_pos < POS_W'(HALF_LANES))));
+      ((!busy && (start0_ok || start8_ok)) || (busy && start8_ok && end_below_half));
   assign dec_start_lane8 = start_is_lane8;
 
   // A lane-0 start carries its first frame bytes in lanes 8 to 15
@@ -188,7 +202,7 @@ module tg_rx_decode
       old_beat_first.data = {word_data[HALF_W-1:0], held_q};
       if (!frame_end) begin
         old_beat_first.nbytes = NBYTES_W'(LANES);
-      end else if (bytes_taken <= POS_W'(HALF_LANES)) begin
+      end else if (taken_to_half) begin
         old_beat_first.eop = 1'b1;
         old_beat_first.nbytes = NBYTES_W'(HALF_LANES) + NBYTES_W'(bytes_taken);
       end else begin
@@ -317,12 +331,12 @@ module tg_rx_decode
         code_seen_q <= code_seen_q || error_taken;
         count_q <= count_next;
         remaining_q <= remaining_q - LEN_W'(bytes_taken);
-        if (over && (end_pos == POS_W'(LANES))) begin
+        if (over && !end_any) begin
           state_q <= RX_DISCARD;
         end else if (frame_end) begin
           state_q <= RX_IDLE;
         end
-      end else if ((state_q == RX_DISCARD) && (end_pos < POS_W'(LANES))) begin
+      end else if ((state_q == RX_DISCARD) && end_any) begin
         state_q <= RX_IDLE;
       end
     end
