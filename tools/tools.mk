@@ -37,24 +37,35 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # Full-size synthesis
 #
-# The 32-port build against the slow corner with the RAM macros mapped. The
-# report keeps the cell and area table and the tool's own timing estimate
-# (FLOW-040); a run without that line has no result and fails.
+# The 32-port build against the slow corner with the RAM macros mapped, run by
+# tools/synth.tcl. The report keeps the tool's own timing estimate (FLOW-040)
+# and the cell table, and units.txt the worst slack of the paths that end in
+# each top-level unit, by the tool's timing of the netlist. A run without the
+# estimate, or with a unit that has no figure, has no result and fails.
+# SYNTH_SIZE=8 or 4 runs a smaller build into build/synth-<size>.
 
-SYNTH_DIR := $(BUILD)/synth
+SYNTH_SIZE ?= 32
+SYNTH_DIR := $(BUILD)/synth$(if $(filter 32,$(SYNTH_SIZE)),,-$(SYNTH_SIZE))
+SYNTH_PORTS := $(shell seq 0 $$(($(SYNTH_SIZE) - 1)))
+SYNTH_UNITS := u_ctrl u_time_base $(foreach port,$(SYNTH_PORTS),g_rx[$(port)]) u_lookup \
+	$(foreach port,$(SYNTH_PORTS) $(SYNTH_SIZE),g_ibm[$(port)]) u_arbiter u_xbar \
+	$(foreach port,$(SYNTH_PORTS),g_egress[$(port)]) u_cpu_port
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	@command -v $(GATESYN) > /dev/null || { echo "synth: $(GATESYN) not found"; exit 1; }
 	@for lib in $(SYNTH_LIBS); do [ -f $$lib ] || { echo "synth: $$lib missing"; exit 1; }; done
-	$(GATESYN) --top $(TOP) --threads $(SYNTH_THREADS) --same-polarity -D TG_RAM_MACROS \
-	  $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/$(TOP).sdc -f rtl/$(TOP)_32.f \
-	  -o $(SYNTH_DIR)/$(TOP).v --stat $(SYNTH_DIR)/cells.txt > $(SYNTH_DIR)/synth.log 2>&1 \
+	@rm -f $(SYNTH_DIR)/units.txt $(SYNTH_DIR)/report.txt
+	$(GATESYN) tools/synth.tcl -top $(TOP) -list rtl/$(TOP)_$(SYNTH_SIZE).f -sdc syn/$(TOP).sdc \
+	  -out $(SYNTH_DIR) -threads $(SYNTH_THREADS) -define TG_RAM_MACROS $(addprefix -lib ,$(SYNTH_LIBS)) \
+	  $(foreach unit,$(SYNTH_UNITS),-unit '$(unit)') > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
 	@grep -E 'FLOW-04[0-6]' $(SYNTH_DIR)/synth.log > $(SYNTH_DIR)/timing.txt \
 	  || { echo "synth: no timing estimate in $(SYNTH_DIR)/synth.log"; exit 1; }
-	@cat $(SYNTH_DIR)/timing.txt $(SYNTH_DIR)/cells.txt > $(SYNTH_DIR)/report.txt
+	@[ -s $(SYNTH_DIR)/units.txt ] || { echo "synth: no unit slacks in $(SYNTH_DIR)/units.txt"; exit 1; }
+	@cat $(SYNTH_DIR)/timing.txt $(SYNTH_DIR)/units.txt $(SYNTH_DIR)/cells.txt > $(SYNTH_DIR)/report.txt
 	@grep -E 'FLOW-040' $(SYNTH_DIR)/report.txt
+	@cat $(SYNTH_DIR)/units.txt
 	@echo "synth: report in $(SYNTH_DIR)/report.txt"
 
 # Four-state runs
