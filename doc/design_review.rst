@@ -23,6 +23,11 @@ Rows 35 and 36 were open faults of the lookup, now fixed, and their fixes have
 not had a review of their own. Row 37 was an open fault of the buffer manager,
 now fixed, and its fix has not had a review of its own either. None of rows
 38 to 44 is fixed, and only row 43 is in the README's known issues.
+Rows 45 to 48 come from a review of the lane-0 start of PTP messages over
+Ethernet at 25G, the lane-8 start of stored messages over UDP, the mended
+latency budget and the interface's transmit settings boundary, which read only
+the requirements, the interface specification, the design notes and the
+README, and none of them is fixed.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -572,6 +577,87 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - Not fixed. Both documents must say that the flag rises the cycle
        after the reserved copy's request first passes the mask.
      - not covered yet
+   * - 45
+     - A 40-byte runt through the bypass at a 25G port pair, at a receive
+       phase and lane that bring its header to the editor in cycle 13 (the
+       later case of the budget), with the egress at a phase whose strobes
+       fall in 15 and 16. The interface lets the receive valid take any phase
+       against the transmit strobes, and the egress is idle, so the header
+       falls through the empty FIFO and nothing written ties its cycle to the
+       transmit phase. /S/ leaves at 15, and word 0, ready to load in 16 by
+       the budget, is due in 15. The output register then holds /E/ /T/ at
+       the strobe in 16, and the runt leaves as /S/ followed by /E/ rather
+       than whole and stomped, as in row 32. The budget says that the header
+       at 13 was seen only with /S/ at 16, which is what runs that tie the
+       receive phase to the transmit phase would show.
+     - medium
+     - Not fixed. The budget must show that a header at 13 comes only with
+       /S/ at 16, or the runt's word 0 needs one more cycle.
+     - not covered yet. ``runt_phases_25g`` runs every transmit phase, and
+       the documents do not say that it also moves the receive phase
+       against it
+   * - 46
+     - A 10G ingress with ``V1`` = 4 (so ``D`` = 7) sends a good 64-byte
+       frame to idle 10G egress 5, and the copy is granted on the fast path.
+       A ``COMMIT`` with write cycle 6 sets port 5 to 25G, so it is in the
+       committed set from cycle 8, and the PCS model of port 5 takes the 25G
+       pattern in the gap before the copy, as the interface allows. The
+       first 25G strobe at or after cycle 12 takes /S/ in 12 or 13, and
+       since 8 is at most ``t - 4`` the transmit settings rule gives the copy
+       the new speed. Its words still come through the bypass at the 10G
+       pace. Word 2 is loaded in 19 or 20 at the earliest (the next word is
+       at the pins in 16 or 17), while the third strobe after /S/ falls by
+       18 or 19, so the word is due by 17 or 18, and by 15 at the fastest
+       phase. The frame leaves cut short with /E/ after word 0 or 1. The same
+       ``COMMIT`` during a cut-through read from a 10G ingress to a 10G
+       egress (``P`` = 14 words at MTU 1,518) drains the FIFO at 25G while it
+       fills at 10G, so a 1,518-byte copy runs dry about 40 cycles after its
+       /S/. The interface otherwise stores every 10G to 25G copy first, and
+       the README says that the design takes the transmit settings with the
+       copy's header (cycle 10 here), so it takes the new speed as well.
+     - high
+     - Not fixed. A copy must leave at the egress speed it was granted or
+       read at, so a speed change applies only to copies granted after it,
+       or the speed is left out of the set taken at ``t - 4``.
+     - not covered yet (``tx_commit_sweep`` changes the trailer mode and the
+       PTP correction only)
+   * - 47
+     - The transparent clock section gives the late sum's correctionField as
+       ready two cycles after the old field reaches the editor. The 25G table
+       gives a tagged message over Ethernet, old field whole in 14 and /S/ at
+       15, as ready in 17 (``t+2``), three cycles after, which follows from
+       the residence of cycle ``t`` being held only in ``t+1``. With strobes
+       in 15, 16 and 18 its second payload word is due in 17, so the text
+       gives one cycle to spare and the table none. The lane-8 start of a
+       stored message over UDP is argued from the text, and it still holds
+       with the later figure (correctionField in ``t+2``, checksum in
+       ``t+3``, due by ``t+3`` and ``t+5``), but a margin taken from the text
+       is a cycle too large whenever the old field comes less than two
+       cycles after /S/.
+     - low
+     - Not fixed. The text must give the correctionField of the late sum as
+       ready two cycles after the old field and no sooner than two after /S/,
+       as the table has it.
+     - not covered yet (``ptp_timestamp`` checks the values, not the cycles)
+   * - 48
+     - Row 20 gives its fix as a burst of 64-byte Syncs leaving exactly as a
+       burst of plain frames does, and names ``ptp_sync_rate`` as still
+       failing on the loss of its known issue. The README's results give that
+       case as 2,902 of 3,000 Syncs and 2,961 of 3,000 tagged Syncs delivered,
+       with mean gaps of 19.43 and 17.43 bytes, against all 3,000 plain frames
+       at 12.00 bytes. Its test summary also lists ``gap_ready_ptp``, which
+       row 20 names as covering the fix, among the failing cases, while its
+       results row gives that case 302 of 302. A burst that left as plain
+       frames do would lose nothing, so either the results are older than the
+       fix or the fix does not hold, and the documents do not say which. If
+       the results stand, 25G permutation traffic of 64-byte Syncs with the
+       correction on loses about 3% of its frames, against the
+       specification's no-loss target, which turns the trailer off but not
+       the correction.
+     - medium
+     - Not fixed. Both cases must be run on the current design and the
+       README and row 20 brought to the one result.
+     - top-level cases ``ptp_sync_rate`` and ``gap_ready_ptp``
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
@@ -621,3 +707,34 @@ The prefill values of both tables (80, 68, 50, 14 and 96 words at MTU 1,518,
 441, 369, 261, 45 and 448 at 9,216) and the 455 and 462-word sums against the
 512-word egress FIFO hold for a chained copy as for a granted one, apart from
 the speed changes of rows 39 and 40.
+
+The review of the lane-0 start and the mended budget recomputed, and found to
+hold, the strobe patterns at all 33 phases (successive 10G strobes four cycles
+apart seven times in eight and five once, no three 25G strobes in a row), so
+that after a lane-8 /S/ at 25G word 0 is due by 15 or 16, word 1 by 17 or 18
+and word 2 by 18 or 19 when /S/ leaves at 15, and a cycle later at most when
+it leaves at 16. Against these the 25G words of the budget have a cycle or
+more, and the runt's word 0 none at the phase of row 32. The correctionField
+over Ethernet holds in every case of the 25G table: untagged from the
+pipeline with the old field in 13 (``t-2`` for /S/ at 15) and held ahead for
+/S/ at 16, tagged by the late sum in 17 against a due cycle of 17 or 18 and
+held ahead for /S/ at 16 with the old field in 14. After a lane-0 start the
+second payload word goes with the strobe that takes /S/ and the UDP checksum
+is ready from stage C in ``t+1``, when the third word is due at the earliest.
+The lane-8 start of a stored message over UDP holds (old values taken by
+``t``, correctionField in ``t+2``, checksum in ``t+3``, due by ``t+3`` and
+``t+5``), also when the editor removes a VLAN tag, because the checksum word
+then needs only the third and fourth received words. The 10G binding case holds in
+both receive lanes (bytes 48 to 63 at the pins by 17, checksum word loaded in
+21 against 23 to 27). The 10G runt of 40 bytes has word 0 in 13, word 1 by 17
+and its end word by 18, due by 15, 19 and 23 at the earliest. A 25G to 10G
+runt read from the buffer is whole in the FIFO before it launches, with its
+end beat marked bad, so it leaves stomped or is dropped and never runs dry,
+and a 10G to 25G runt is stored and so never sent. The deficit stays within 0
+to 7, every window of ``d + 5`` to ``d + 12`` holds exactly one start in lane
+0 or 8, and ``n`` gaps add up to between ``12n - 7`` and ``12n + 7`` when all
+follow the second rule. This review did not work through the gap behind a
+short PTP message cycle by cycle, because the documents do not say how many
+words the framer holds besides its output register, and it did not review the
+design of the transmit settings boundary, which is not in the design notes
+yet, only the interface's rule (row 46).
