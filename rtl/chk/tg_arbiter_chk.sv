@@ -47,6 +47,8 @@ module tg_arbiter_chk
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
   localparam int unsigned AGE_W = $clog2(STREAM_CYCLES_MAX + 2);
   localparam int unsigned SUM_W = 7;
+  localparam int unsigned IDLE_GRANT_BOUND = NUM_XPORTS * (2 * NUM_XPORTS + 8);
+  localparam int unsigned IDLE_GRANT_W = $clog2(IDLE_GRANT_BOUND + 2);
   localparam int unsigned CLASSES = 2;
 
   // Stream and rate shadow
@@ -90,6 +92,12 @@ module tg_arbiter_chk
   logic [NUM_XPORTS-1:0] commit_column[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] grant_column[NUM_XPORTS];
   logic [STREAMS-1:0] stream_stuck[NUM_XPORTS];
+
+  // Cycles in a row that an idle, enabled egress holds a grant nobody takes.
+  // A grant cycle that never ends in an accept would idle the egress for good
+  // while the counts of rounds and passes stay at zero.
+  logic [NUM_XPORTS-1:0] grant_idle;
+  logic [IDLE_GRANT_W-1:0] grant_idle_q[NUM_XPORTS];
 
   always_comb begin
     for (int i = 0; i < NUM_XPORTS; i++) begin
@@ -232,6 +240,29 @@ module tg_arbiter_chk
     end
   end
 
+  always_comb begin
+    for (int e = 0; e < NUM_XPORTS; e++) begin
+      grant_idle[e] = (grant_q[e] != '0) && egress_enable_map[e] && enable_map_q[e] &&
+          !egress_busy_q[e] && !egress_commit[e];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NUM_XPORTS; e++) begin
+        grant_idle_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < NUM_XPORTS; e++) begin
+        if (!grant_idle[e]) begin
+          grant_idle_q[e] <= '0;
+        end else if (grant_idle_q[e] <= IDLE_GRANT_W'(IDLE_GRANT_BOUND)) begin
+          grant_idle_q[e] <= grant_idle_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_XPORTS; i++) begin
@@ -353,6 +384,11 @@ module tg_arbiter_chk
         fast_taken[e] |-> egress_idle_map[e] && egress_enable_map[e] && !egress_busy_q[e]);
     a_egress_enabled :
     assert property (@(posedge clk) disable iff (!rst_n) egress_commit[e] |-> egress_enable_map[e]);
+
+    // Progress of a standing grant
+    a_grant_taken_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_idle_q[e] <= IDLE_GRANT_W'(IDLE_GRANT_BOUND));
   end
 
 endmodule
