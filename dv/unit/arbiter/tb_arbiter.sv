@@ -1489,6 +1489,110 @@ module tb_arbiter;
     end_test("reserve_race_multicast");
   endtask
 
+  // Ingresses 0 and 1 reserve multicast copies to egresses 2 and 3 of one
+  // set, each set to both egresses, with the egress pointers set so that the
+  // grants cross: egress 2 picks ingress 1 and egress 3 picks ingress 0. With
+  // spare streams each ingress takes its unreserved copy alone, and with one
+  // free stream the unreserved copies do not ask. Both sets must be served.
+  task automatic test_reserved_sets_crossed(int extra_streams);
+    int done_at;
+    logic [N-1:0] first_map[2];
+    begin_test($sformatf("reserved_sets_crossed_%0d", extra_streams));
+    quiet_settings();
+    speed_want = '0;
+    len_min = RESERVE_AGE + 400;
+    len_max = RESERVE_AGE + 400;
+    for (int k = 0; k < extra_streams; k++) begin
+      pend_uc[0][10+k] = 1'b1;
+      pend_uc[1][12+k] = 1'b1;
+    end
+    run_cycles(8);
+    len_min = RESERVE_AGE + 100;
+    len_max = RESERVE_AGE + 100;
+
+    // Egress 2 serves ingress 0 and egress 3 serves ingress 1, which also
+    // moves each ingress's watch pointer just short of its reserved copy
+    pend_uc[0][2] = 1'b1;
+    pend_uc[1][3] = 1'b1;
+    run_cycles(8);
+    if (!m_egress_busy[2] || m_egress_src[2] != 0 || !m_egress_busy[3] || m_egress_src[3] != 1)
+      fail("egresses 2 and 3 not taken by ingresses 0 and 1");
+
+    len_min = 30;
+    len_max = 30;
+    for (int i = 0; i < 2; i++) begin
+      for (int e = 2; e <= 3; e++) begin
+        pend_mc[i][e] = 1'b1;
+        pend_since_mc[i][e] = cyc;
+      end
+    end
+    run_cycles(RESERVE_AGE + 8);
+    if (!r_valid[0] || !r_mc[0] || r_egress[0] != 2)
+      fail("ingress 0 did not reserve its multicast copy to egress 2");
+    if (!r_valid[1] || !r_mc[1] || r_egress[1] != 3)
+      fail("ingress 1 did not reserve its multicast copy to egress 3");
+
+    done_at = -1;
+    first_map[0] = '0;
+    first_map[1] = '0;
+    for (int k = 0; k < 3000 && done_at < 0; k++) begin
+      step();
+      for (int i = 0; i < 2; i++) begin
+        if (arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast && first_map[i] == '0)
+          first_map[i] = arb_ibm_grant[i].port_map;
+      end
+      if (!pend_mc[0][2] && !pend_mc[0][3] && !pend_mc[1][2] && !pend_mc[1][3]) done_at = k;
+    end
+    $display("reserved_sets_crossed_%0d: sets served %0d cycles into the wait, first grants %h %h",
+             extra_streams, done_at, first_map[0], first_map[1]);
+    if (done_at < 0) fail("crossed reserved multicast sets not served in 3000 cycles");
+
+    // With spare streams the grants cross and each unreserved copy goes
+    // first, alone. With one free stream only the reserved copies ask.
+    if (extra_streams == 0 && (first_map[0] != (N'(1) << 3) || first_map[1] != (N'(1) << 2)))
+      fail("grants did not cross, so the case was not reached");
+    if (extra_streams != 0 && (first_map[0] != (N'(1) << 2) || first_map[1] != (N'(1) << 3)))
+      fail("reserved copies not taken first and alone with one free stream");
+    drain();
+    end_test($sformatf("reserved_sets_crossed_%0d", extra_streams));
+  endtask
+
+  // Ingress 3 chains to egress 7 alone. The chain map must shut within two
+  // cycles of a stop of either port and stay shut until the restart.
+  task automatic test_chain_port_stop();
+    int open_cycles;
+    begin_test("chain_port_stop");
+    quiet_settings();
+    speed_want = '0;
+    enable_want = '1;
+    len_min = 2000;
+    len_max = 2000;
+    pend_uc[4][7] = 1'b1;
+    run_cycles(8);
+    pend_uc[3][7] = 1'b1;
+    run_cycles(8);
+    if (!arb_ibm_chain[3].uc_map[7]) fail("chain map from 3 to 7 not open with both ports running");
+    for (int stopped = 3; stopped <= 7; stopped += 4) begin
+      enable_want[stopped] = 1'b0;
+      step();
+      step();
+      open_cycles = 0;
+      for (int k = 0; k < 20; k++) begin
+        step();
+        if (arb_ibm_chain[3].uc_map[7] || arb_ibm_chain[3].mc_map[7]) open_cycles++;
+      end
+      if (open_cycles != 0)
+        fail($sformatf("chain map from 3 to 7 open %0d cycles while port %0d was stopped",
+                       open_cycles, stopped));
+      enable_want[stopped] = 1'b1;
+      run_cycles(4);
+      if (!arb_ibm_chain[3].uc_map[7])
+        fail($sformatf("chain map from 3 to 7 not open again after port %0d restarted", stopped));
+    end
+    drain();
+    end_test("chain_port_stop");
+  endtask
+
   task automatic run_tests();
     test_fast_single();
     test_fast_vs_normal();
@@ -1502,6 +1606,9 @@ module tb_arbiter;
     test_reserve_budget();
     test_reserve_race_unicast();
     test_reserve_race_multicast();
+    test_reserved_sets_crossed(0);
+    test_reserved_sets_crossed(2);
+    test_chain_port_stop();
     test_head_competes();
   endtask
 
