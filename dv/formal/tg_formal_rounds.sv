@@ -30,7 +30,15 @@ module tg_formal_rounds
     input logic [NUM_XPORTS-1:0] egress_busy_q,
     input logic [STREAMS-1:0] stream_busy_q[NUM_XPORTS],
     input logic [RATE_W-1:0] stream_rate_q[NUM_XPORTS][STREAMS],
-    input logic [RATE_W-1:0] ingress_rate_q[NUM_XPORTS]
+    input logic [RATE_W-1:0] ingress_rate_q[NUM_XPORTS],
+
+    // Accept stage, for the progress of a standing grant
+    input logic [NUM_XPORTS-1:0] egress_usable,
+    input logic [NUM_XPORTS-1:0] uc_allow[NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] mc_allow[NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] fast_grant,
+    input logic [NUM_XPORTS-1:0] fast_taken,
+    input logic [NUM_XPORTS-1:0] accept_valid
 );
 
   localparam int unsigned ROUND_BOUND = 2 * NUM_PORTS;
@@ -107,6 +115,30 @@ module tg_formal_rounds
             reach_egress_passes : assert (passes_q[c][i][e] < COUNT_W'(REACH_PASSES));
           end
         end
+      end
+    end
+  end
+
+  // An ingress that holds a usable grant of a copy it may take accepts in
+  // that cycle, unless the fast path takes the ingress or one of its granted
+  // egresses. The pointers move only on an accept, so a grant refused in a
+  // steady state would idle its egress for good while both counts above stay
+  // at zero (two reserved multicast sets granted crosswise, for example).
+  for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_accept
+    logic [NUM_XPORTS-1:0] granted_here;
+    logic [NUM_XPORTS-1:0] takeable;
+
+    always_comb begin
+      for (int e = 0; e < NUM_XPORTS; e++) begin
+        granted_here[e] = grant_q[e][i];
+        takeable[e] = grant_q[e][i] && egress_usable[e] &&
+            ((req_uc_q[i][e] && uc_allow[i][e]) ||
+             (req_mc_q[i][e] && mc_allow[i][e] && e != int'(CPU_PORT)));
+      end
+      if (rst_n) begin
+        round_egress_state_accept :
+        assert (takeable == '0 || fast_grant[i] || (granted_here & fast_taken) != '0 ||
+                accept_valid[i]);
       end
     end
   end
@@ -295,5 +327,11 @@ bind tg_arbiter tg_formal_rounds u_formal_rounds (
     .egress_busy_q(egress_busy_q),
     .stream_busy_q(stream_busy_q),
     .stream_rate_q(stream_rate_q),
-    .ingress_rate_q(ingress_rate_q)
+    .ingress_rate_q(ingress_rate_q),
+    .egress_usable(egress_usable),
+    .uc_allow(uc_allow),
+    .mc_allow(mc_allow),
+    .fast_grant(fast_grant),
+    .fast_taken(fast_taken),
+    .accept_valid(accept_valid)
 );
