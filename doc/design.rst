@@ -614,12 +614,22 @@ unchanged.
 
 Chaining adds no grant and no round, so the counts of the service bound hold
 as they are. It lengthens ``X``, the time from a grant to the release of its
-stream, by at most 63 words at the egress's line rate, because no copy is
-chained once a stream has read 64 words. The chain map is two register stages
-behind a new request, so a competing ingress can see at most one more copy
-chained before the stream ends. With frames of up to 1,518 bytes and a 10G
-egress, up to 63 words of earlier copies can go ahead of a full-size one, and
-``X`` grows from about 400 to about 660 cycles.
+stream, because no copy is chained once a stream has read 64 words, so up to
+63 words of earlier copies can go ahead of the last one. The chain map is two
+register stages behind a new request, so a competing ingress can see at most
+one more copy chained before the stream ends.
+
+The stream releases when its last word is read, so ``X`` is set by the read
+rate, not by the wire. The slowest rate a stream is guaranteed is that of a
+25G ingress to a 10G egress beside two other 10G streams and a full bypass,
+about 0.105 words a cycle (the 25G to 10G row of the prefill table). The
+egress FIFO does not hold such a stream back, because a 10G egress drains
+about 0.242 words a cycle. With frames of up to 1,518 bytes (W = 96 words) the
+worst stream reads 63 + 96 words, so ``X`` is about 159 / 0.105, or 1,511
+cycles. When the stream reads faster than that, the wire sets the pace
+instead, and the same copies leave a 10G egress in about 718 cycles even with
+the appended trailer. At MTU 9,216 (W = 578) the read-limited sum gives about
+6,090 cycles.
 
 The chain map is two bits for every pair of ingress and egress, and in the
 32-port build it adds about 2,100 registers and 16,000 cells to the arbiter

@@ -699,10 +699,25 @@ waiting copy to an Ethernet egress is granted
 In cycles, with ``X`` the longest time from any grant to the release of its
 stream, a copy is granted within ``2P (A + X + N (X + N (2N + 8)))``
 cycles. A stream can carry further copies of the same queue without a grant
-while it has read fewer than 64 words, so with frames of up to 1,518 bytes and
-a 10G egress ``X`` is about 660 cycles, which gives 6,601,856 cycles in the
-32-port build and 35,344 in the 4-port build. This is the worst case of the argument in the design document, far
-above a usual wait.
+while it has read fewer than 64 words, and it is released when its last word
+is read. With frames of up to 1,518 bytes, ``X`` is 1,511 cycles, the time to
+read 63 words and a full-size copy at the slowest read rate a stream is
+guaranteed (a 25G ingress to a 10G egress). The bound is then as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - bound in cycles
+   * - 32-port
+     - 8,453,632
+   * - 8-port
+     - 277,504
+   * - 4-port
+     - 76,192
+
+This is the worst case of the argument in the design document, far above a
+usual wait.
 
 Copies to the CPU egress have no service bound. Their grant waits for room for
 the whole frame in the CPU egress FIFO, which only the CPU frees, and a CPU

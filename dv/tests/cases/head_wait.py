@@ -8,13 +8,20 @@ CHAIN_WORDS = 64
 WORD_BYTES = 16
 
 
+# The slowest read rate a stream is guaranteed, in words a cycle: a 25G ingress to a 10G egress
+# beside two other 10G streams and a full bypass
+SLOWEST_READ = 0.1052
+
+
 def grant_release(max_frame, speeds):
-    """Longest time from a grant to the release of its stream: the slowest egress sending the
-    longest frame after its prefill, behind the words that a stream may read for further copies
-    of its queue without a new grant."""
+    """Longest time from a grant to the release of its stream: 63 words of further copies of its
+    queue and the longest frame, read at the slowest guaranteed rate, or sent by the slowest
+    egress after its prefill if that takes longer."""
     slowest = min(speeds.values())
     chained = CHAIN_WORDS * WORD_BYTES
-    return int((chained + max_frame + 20) / tb.bytes_per_cycle(slowest)) + 2 + PREFILL_WORDS
+    sent = int((chained + max_frame + 20) / tb.bytes_per_cycle(slowest)) + 2 + PREFILL_WORDS
+    read = round((CHAIN_WORDS - 1 + (max_frame + 31) // WORD_BYTES) / SLOWEST_READ)
+    return max(sent, read)
 
 
 def cycle_bound(num_ports, release):
