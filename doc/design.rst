@@ -675,14 +675,22 @@ holds the next free stream, and is granted as soon as its egress comes round
 to it.
 
 The reservation is ready (``reserve_ready``) from the cycle after the reserved
-copy's request is first masked with the reservation in force. A request
+copy's request first passes the mask with the reservation in force, which
+needs a free read stream and the budget. A request
 registered just before the reservation was made was checked only against the
 plain rules, and another copy accepted in that cycle may have taken the stream
 or budget that the reserved copy needs. From then on the reservation keeps its
-stream, budget and request until its grant. A reserved multicast set is taken
-whole or not at all. If the fast path takes the reserved egress in the cycle
-of the accept, the rest of the set waits, because taking it alone would spend
-the reserved stream and budget on copies other than the reserved one.
+stream, budget and request until its grant. When the reserved copy is
+accepted, every granted copy of its set and speed goes with it on the reserved
+stream. The other copies of the set are ordinary copies of the ingress. They
+ask only under the rule for other copies above, and when they ask they can be
+accepted without the reserved copy, on a stream that the reservation does not
+need. So two ingresses whose reserved egresses are granted crosswise still
+make progress. Each takes its other copy alone, which moves both egress
+pointers, and the reserved copies follow. If the fast path takes the reserved
+egress in the cycle of the accept, the rest of the set waits that cycle,
+because taking it would spend the reserved stream and budget on copies other
+than the reserved one.
 
 Why the bound holds
 ~~~~~~~~~~~~~~~~~~~

@@ -737,8 +737,9 @@ round (``watch_start[i]``), the watched copy (``watch_valid_q[i]``,
 ``reserve_map_q[i]``, ``reserve_mc_q[i]``) and its reservation
 (``reserve_valid_q[i]``, and ``reserve_ready[i]`` once it holds a stream and
 the budget). The reservation holds them from the cycle after the copy's
-request is first masked with the reservation in force, and ``reserve_ready[i]``
-is set from that cycle until the reservation ends. Only a change of the speed
+request first passes the request mask with the reservation in force (a free
+read stream and the budget for its speed), and ``reserve_ready[i]`` is set
+from that cycle until the reservation ends. Only a change of the speed
 settings can take the budget back earlier (``reserve_ready[i]`` falls), and
 the count of grants to other ingresses then starts again when it rises.
 

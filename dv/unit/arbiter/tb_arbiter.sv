@@ -401,7 +401,7 @@ module tb_arbiter;
       end
 
       // Phase in which the reserved copy holds its stream and budget, from
-      // the first request masked with the reservation in force
+      // the first request that passes the mask with the reservation in force
       ready = r_valid[i] && h_r_valid[prev][i] && h_r_ok[prev][i] &&
           (r_mc[i] ? h_req_mc[prev][i][r_egress[i]] : h_req_uc[prev][i][r_egress[i]]);
       if (dut.reserve_ready[i] != ready)
