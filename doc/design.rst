@@ -723,9 +723,12 @@ grants and alternates with multicast, and an ingress that runs out of streams
 drops its request, so we take ``2N + 8`` cycles per ingress and at most ``N``
 ingresses in turn. This gives ``2P (RESERVE_AGE + X + N (X + N (2N + 8)))``
 cycles.
-That figure rests on the accept argument and is not proved. The counts of
-rounds and grants are proved on the 4-port build (see `Proofs`_) and asserted
-by the bound checker ``tg_arbiter_chk`` in every simulation, together with
+That figure rests on the accept argument, of which only the first step (an
+ingress takes a usable grant it may take in the same cycle) is proved. The
+counts of rounds and grants are proved on the 4-port build (see `Proofs`_) and
+asserted by the bound checker ``tg_arbiter_chk`` in every simulation, together
+with a check that an idle, enabled egress takes a transfer within
+``N (2N + 8)`` cycles of a standing grant, and with
 checks that an ingress with a requesting copy always watches one, that a
 watched copy is reserved once it has waited long enough, and that a ready
 reservation stays ready until it ends while the speed map holds still.
@@ -1300,7 +1303,8 @@ failure.
        specification
      - ``round_*`` (``tg_formal_rounds``, bound in the arbiter)
      - both shares proved by induction on the arbiter alone
-     - ``tg_arbiter_chk`` (``a_round_bound``, ``a_egress_bound``, and
+     - ``tg_arbiter_chk`` (``a_round_bound``, ``a_egress_bound``,
+       ``a_grant_taken_in_time``, and
        ``a_ready_kept`` for what the egress share rests on)
 
 A page is owned from the pop that takes it off the free list to the push that
@@ -1360,6 +1364,17 @@ cycle the distance is counted as 4, because the grant standing then was
 picked before the copy asked. The induction also uses the exclusive-egress
 assertions and the read budget's bookkeeping (the rate of an ingress is the
 sum of the rates of its busy streams). The proof runs to depth 4.
+
+The counts alone do not exclude a wait in which nothing moves. Pointers move
+only on an accept, so a grant that its ingress never takes idles the egress
+for good while both counts stay at zero. The same task therefore also proves
+``round_egress_state_accept``: an ingress that holds a grant of an idle,
+enabled egress for a copy it may take accepts in that cycle, unless the fast
+path takes the ingress or one of its granted egresses. On a copy of the accept
+stage that takes a reserved multicast set only whole, the induction fails on
+this assertion, and the bound checker's ``a_grant_taken_in_time`` (an idle,
+enabled egress holds a grant for at most ``N (2N + 8)`` cycles without a
+commit) fires in the arbiter unit test ``reserved_sets_crossed_0``.
 
 The proofs of the egress share found two faults, which the arbiter no longer
 has. The ready flag
