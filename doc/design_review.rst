@@ -21,8 +21,10 @@ the design notes alone. Row 31 stands as a
 written departure, and rows 31 to 34 are in the README's known issues.
 Rows 35 and 36 were open faults of the lookup, now fixed, and their fixes have
 not had a review of their own. Row 37 was an open fault of the buffer manager,
-now fixed, and its fix has not had a review of its own either. None of rows
-38 to 44 is fixed, and only row 43 is in the README's known issues.
+now fixed, and its fix has not had a review of its own either. Rows 38 and
+41 did not hold against the design, rows 42 and 44 are fixed in the
+documents, and of rows 39, 40 and 43 only row 43 is in the README's known
+issues.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -481,10 +483,18 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        The proved counts (watches while waiting, grants of the egress to
        others) stay at zero in this wait, so they do not exclude it.
      - high
-     - Not fixed. A standing grant that an ingress cannot accept, because
-       its reserved egress is not granted in the same cycle, must be let go
-       so that the egress's pointer moves on.
-     - not covered yet
+     - Does not hold in the design. The other copies of a reserved set ask
+       only while a second read stream is free and the budget covers them on
+       top of the reserved rate, and then the accept takes them without the
+       reserved copy. Each ingress takes its unreserved copy alone, both
+       pointers move, and the reserved copies follow. With one free stream
+       only the reserved copies ask, so the grants cannot cross. The design
+       notes now say this. The bound checker also fails when an idle, enabled
+       egress holds a grant for more than ``N (2N + 8)`` cycles without a
+       commit, and it fires on a copy of the accept stage in which a reserved
+       set is taken only whole.
+     - arbiter unit test ``reserved_sets_crossed_0`` and
+       ``reserved_sets_crossed_2`` (assertion ``a_grant_taken_in_time``)
    * - 39
      - A 25G ingress with MTU 9,216 chains copies to egress 5, granted at 10G
        with 4 budget units, beside two read streams to other 10G egresses
@@ -531,9 +541,15 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        its queue head and counts it. A soft reset of ingress 3 during the
        chain does the same to the frames it received before the stop.
      - medium
-     - Not fixed. A chain must need both ports running, and a head counted
-       for a drop must be dropped rather than chained.
-     - not covered yet
+     - Does not hold in the design. The chain map is open only while both
+       ports are enabled and out of soft reset, and shuts two cycles after a
+       stop. The buffer manager chains a head only when it would request it,
+       and its request already leaves out heads whose egress is stopped,
+       whose copy was queued before the egress restarted, or whose ingress
+       was stopped since the frame arrived. Such a head is dropped and
+       counted instead.
+     - arbiter unit test ``chain_port_stop`` (chain map only). The buffer
+       manager's side was read, not run in a case of its own.
    * - 42
      - ``X`` is taken as about 660 cycles from a 10G egress's line rate with
        the trailer off. With the append trailer the same 63 words and a
@@ -546,8 +562,12 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        4-port build, against 6,601,856 and 35,344 in the interface
        specification.
      - low
-     - Not fixed. ``X`` must be taken from the slowest guaranteed read rate.
-     - not covered yet
+     - ``X`` is now derived in the design notes from the slowest guaranteed
+       read rate (1,511 cycles), and the interface specification gives the
+       bound as 8,453,632, 277,504 and 76,192 cycles for the 32, 8 and 4-port
+       builds. The head-wait cases take the same ``X``.
+     - top-level cases ``head_wait_directed``, ``head_wait_round`` and
+       ``overload_random``
    * - 43
      - Uniform random unicast of 64-byte frames at 90% load. Each egress
        takes copies from several ingresses, so the chain map stays closed and
@@ -569,9 +589,10 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        A checker that counts grants of the egress to others from the earlier
        cycle can count more than ``N`` without a fault in the design.
      - low
-     - Not fixed. Both documents must say that the flag rises the cycle
-       after the reserved copy's request first passes the mask.
-     - not covered yet
+     - Both documents now say that the flag rises the cycle after the
+       reserved copy's request first passes the mask with the reservation in
+       force, as the request stage does.
+     - request model of the arbiter unit test
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
