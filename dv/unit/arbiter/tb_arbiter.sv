@@ -1582,8 +1582,10 @@ module tb_arbiter;
         if (arb_ibm_chain[3].uc_map[7] || arb_ibm_chain[3].mc_map[7]) open_cycles++;
       end
       if (open_cycles != 0)
-        fail($sformatf("chain map from 3 to 7 open %0d cycles while port %0d was stopped",
-                       open_cycles, stopped));
+        fail(
+            $sformatf(
+            "chain map from 3 to 7 open %0d cycles while port %0d was stopped", open_cycles, stopped
+            ));
       enable_want[stopped] = 1'b1;
       run_cycles(4);
       if (!arb_ibm_chain[3].uc_map[7])
