@@ -548,8 +548,9 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        whose copy was queued before the egress restarted, or whose ingress
        was stopped since the frame arrived. Such a head is dropped and
        counted instead.
-     - arbiter unit test ``chain_port_stop`` (chain map only). The buffer
-       manager's side was read, not run in a case of its own.
+     - arbiter unit test ``chain_port_stop`` (chain map) and top-level case
+       ``chain_port_stop`` (egress stop under a chain, 8 ports). The ingress
+       stop under a chain is not run in a case of its own.
    * - 42
      - ``X`` is taken as about 660 cycles from a 10G egress's line rate with
        the trailer off. With the append trailer the same 63 words and a
