@@ -614,12 +614,22 @@ unchanged.
 
 Chaining adds no grant and no round, so the counts of the service bound hold
 as they are. It lengthens ``X``, the time from a grant to the release of its
-stream, by at most 63 words at the egress's line rate, because no copy is
-chained once a stream has read 64 words. The chain map is two register stages
-behind a new request, so a competing ingress can see at most one more copy
-chained before the stream ends. With frames of up to 1,518 bytes and a 10G
-egress, up to 63 words of earlier copies can go ahead of a full-size one, and
-``X`` grows from about 400 to about 660 cycles.
+stream, because no copy is chained once a stream has read 64 words, so up to
+63 words of earlier copies can go ahead of the last one. The chain map is two
+register stages behind a new request, so a competing ingress can see at most
+one more copy chained before the stream ends.
+
+The stream releases when its last word is read, so ``X`` is set by the read
+rate, not by the wire. The slowest rate a stream is guaranteed is that of a
+25G ingress to a 10G egress beside two other 10G streams and a full bypass,
+about 0.105 words a cycle (the 25G to 10G row of the prefill table). The
+egress FIFO does not hold such a stream back, because a 10G egress drains
+about 0.242 words a cycle. With frames of up to 1,518 bytes (W = 96 words) the
+worst stream reads 63 + 96 words, so ``X`` is about 159 / 0.105, or 1,511
+cycles. When the stream reads faster than that, the wire sets the pace
+instead, and the same copies leave a 10G egress in about 718 cycles even with
+the appended trailer. At MTU 9,216 (W = 578) the read-limited sum gives about
+6,090 cycles.
 
 The chain map is two bits for every pair of ingress and egress, and in the
 32-port build it adds about 2,100 registers and 16,000 cells to the arbiter
@@ -665,14 +675,22 @@ holds the next free stream, and is granted as soon as its egress comes round
 to it.
 
 The reservation is ready (``reserve_ready``) from the cycle after the reserved
-copy's request is first masked with the reservation in force. A request
+copy's request first passes the mask with the reservation in force, which
+needs a free read stream and the budget. A request
 registered just before the reservation was made was checked only against the
 plain rules, and another copy accepted in that cycle may have taken the stream
 or budget that the reserved copy needs. From then on the reservation keeps its
-stream, budget and request until its grant. A reserved multicast set is taken
-whole or not at all. If the fast path takes the reserved egress in the cycle
-of the accept, the rest of the set waits, because taking it alone would spend
-the reserved stream and budget on copies other than the reserved one.
+stream, budget and request until its grant. When the reserved copy is
+accepted, every granted copy of its set and speed goes with it on the reserved
+stream. The other copies of the set are ordinary copies of the ingress. They
+ask only under the rule for other copies above, and when they ask they can be
+accepted without the reserved copy, on a stream that the reservation does not
+need. So two ingresses whose reserved egresses are granted crosswise still
+make progress. Each takes its other copy alone, which moves both egress
+pointers, and the reserved copies follow. If the fast path takes the reserved
+egress in the cycle of the accept, the rest of the set waits that cycle,
+because taking it would spend the reserved stream and budget on copies other
+than the reserved one.
 
 Why the bound holds
 ~~~~~~~~~~~~~~~~~~~
@@ -705,9 +723,12 @@ grants and alternates with multicast, and an ingress that runs out of streams
 drops its request, so we take ``2N + 8`` cycles per ingress and at most ``N``
 ingresses in turn. This gives ``2P (RESERVE_AGE + X + N (X + N (2N + 8)))``
 cycles.
-That figure rests on the accept argument and is not proved. The counts of
-rounds and grants are proved on the 4-port build (see `Proofs`_) and asserted
-by the bound checker ``tg_arbiter_chk`` in every simulation, together with
+That figure rests on the accept argument, of which only the first step (an
+ingress takes a usable grant it may take in the same cycle) is proved. The
+counts of rounds and grants are proved on the 4-port build (see `Proofs`_) and
+asserted by the bound checker ``tg_arbiter_chk`` in every simulation, together
+with a check that an idle, enabled egress takes a transfer within
+``N (2N + 8)`` cycles of a standing grant, and with
 checks that an ingress with a requesting copy always watches one, that a
 watched copy is reserved once it has waited long enough, and that a ready
 reservation stays ready until it ends while the speed map holds still.
@@ -1282,7 +1303,8 @@ failure.
        specification
      - ``round_*`` (``tg_formal_rounds``, bound in the arbiter)
      - both shares proved by induction on the arbiter alone
-     - ``tg_arbiter_chk`` (``a_round_bound``, ``a_egress_bound``, and
+     - ``tg_arbiter_chk`` (``a_round_bound``, ``a_egress_bound``,
+       ``a_grant_taken_in_time``, and
        ``a_ready_kept`` for what the egress share rests on)
 
 A page is owned from the pop that takes it off the free list to the push that
@@ -1342,6 +1364,17 @@ cycle the distance is counted as 4, because the grant standing then was
 picked before the copy asked. The induction also uses the exclusive-egress
 assertions and the read budget's bookkeeping (the rate of an ingress is the
 sum of the rates of its busy streams). The proof runs to depth 4.
+
+The counts alone do not exclude a wait in which nothing moves. Pointers move
+only on an accept, so a grant that its ingress never takes idles the egress
+for good while both counts stay at zero. The same task therefore also proves
+``round_egress_state_accept``: an ingress that holds a grant of an idle,
+enabled egress for a copy it may take accepts in that cycle, unless the fast
+path takes the ingress or one of its granted egresses. On a copy of the accept
+stage that takes a reserved multicast set only whole, the induction fails on
+this assertion, and the bound checker's ``a_grant_taken_in_time`` (an idle,
+enabled egress holds a grant for at most ``N (2N + 8)`` cycles without a
+commit) fires in the arbiter unit test ``reserved_sets_crossed_0``.
 
 The proofs of the egress share found two faults, which the arbiter no longer
 has. The ready flag
