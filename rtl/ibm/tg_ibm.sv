@@ -309,6 +309,7 @@ module tg_ibm
       .stream_start(stream_start),
       .stream_chain(stream_chain),
       .egress_fast_map(egress_fast_map),
+      .ingress_fast((PORT < NUM_PORTS) && egress_fast_map[PORT]),
       .page_link(page_link),
       .frame_state(frame_state),
       .info_read(info_read),

@@ -19,6 +19,7 @@ module tg_ibm_reader
     input tg_ibm_chain_t stream_chain,
     // verilator lint_on UNUSEDSIGNAL
     input logic [NUM_XPORTS-1:0] egress_fast_map,
+    input logic ingress_fast,
     input logic [PAGE_W-1:0] page_link[PAGES],
     input tg_ibm_frame_state_t frame_state[PAGES],
 
@@ -89,6 +90,7 @@ module tg_ibm_reader
   logic [READ_STREAMS-1:0] stream_voq_q;
   logic [PORT_W-1:0] stream_port_q[READ_STREAMS];
   logic [READ_STREAMS-1:0] stream_chained_q;
+  logic [READ_STREAMS-1:0] stream_fast_q;
   logic [CHAIN_COUNT_W-1:0] stream_read_words_q[READ_STREAMS];
   logic [PAGE_W-1:0] stream_out_frame_q[READ_STREAMS];
   tg_meta_t stream_next_meta_q[READ_STREAMS];
@@ -302,12 +304,17 @@ module tg_ibm_reader
   assign stream_end_event.valid = out_last;
   assign stream_end_event.frame = stream_out_frame_q[out_pick];
 
-  // Chain offer, once the last word is issued and until the end beat leaves
+  // Chain offer, once the last word is issued and until the end beat leaves.
+  // The read budget was taken at the grant for the egress speed of that time,
+  // so a stream whose egresses have changed speed since then is not chained.
   always_comb begin
     for (int stream = 0; stream < READ_STREAMS; stream++) begin
+      logic fast_now;
+      fast_now = (stream_map_q[stream] & egress_fast_map) != '0;
       chain_want[stream] = stream_active_q[stream] && !stream_empty_q[stream] &&
           !stream_cpu_q[stream] && stream_issued_last_q[stream] && !stream_chained_q[stream] &&
-          (stream_read_words_q[stream] < CHAIN_COUNT_W'(CHAIN_WORDS));
+          (stream_read_words_q[stream] < CHAIN_COUNT_W'(CHAIN_WORDS)) &&
+          (fast_now == stream_fast_q[stream]);
       chain_port[stream] = stream_port_q[stream];
       chain_mc[stream] = !stream_voq_q[stream];
       chain_map[stream] = stream_map_q[stream];
@@ -321,7 +328,7 @@ module tg_ibm_reader
   // many words or the end. A frame of the ingress MTU then cannot underrun at
   // the read rate left to the stream behind the bypass and the other streams.
   function automatic logic [WORD_CNT_W-1:0] prefill_words(
-      input tg_speed_e ingress_speed, input logic egress_fast, input logic egress_cpu,
+      input logic source_fast, input logic egress_fast, input logic egress_cpu,
       input logic [WORD_CNT_W-1:0] mtu_words);
     localparam int unsigned SCALED_W = WORD_CNT_W + 5;
     logic [SCALED_W-1:0] words;
@@ -329,7 +336,7 @@ module tg_ibm_reader
     logic [SCALED_W-1:0] prefill;
     words = SCALED_W'(mtu_words);
     unique case ({
-      ingress_speed == SPEED_25G, egress_fast
+      source_fast, egress_fast
     })
       2'b11:   scaled = words * SCALED_W'(PREFILL_FAST_TO_FAST);
       2'b10:   scaled = words * SCALED_W'(PREFILL_FAST_TO_SLOW);
@@ -353,8 +360,13 @@ module tg_ibm_reader
   // Facts of a chained frame wait while the previous frame still leaves
   assign load_next = stream_chained_q[load_stream_q] && !(out_last && (out_pick == load_stream_q));
 
-  // Header facts of a started or chained frame
+  // Header facts of a started or chained frame. The bypass share follows the
+  // speed the port runs at now, which a COMMIT since the frame's SOF may have
+  // raised, so the prefill takes the faster of the two ingress speeds.
   tg_meta_t load_meta;
+  logic load_ingress_fast;
+
+  assign load_ingress_fast = (info_read_data.speed == SPEED_25G) || ingress_fast;
 
   always_comb begin
     load_meta = '0;
@@ -362,7 +374,7 @@ module tg_ibm_reader
     load_meta.src_speed = info_read_data.speed;
     load_meta.sof_cycle = info_read_data.sof_cycle;
     load_meta.prefill_words =
-        prefill_words(info_read_data.speed, load_fast_q, load_cpu_q, info_read_data.mtu_words);
+        prefill_words(load_ingress_fast, load_fast_q, load_cpu_q, info_read_data.mtu_words);
     load_meta.untag_map = info_read_data.untag_map;
     load_meta.cpu_reason = info_read_data.cpu_reason;
     load_meta.vid = info_read_data.vid;
@@ -377,6 +389,7 @@ module tg_ibm_reader
       stream_cpu_q <= '0;
       stream_voq_q <= '0;
       stream_chained_q <= '0;
+      stream_fast_q <= '0;
       for (int stream = 0; stream < READ_STREAMS; stream++) begin
         stream_frame_q[stream] <= '0;
         stream_map_q[stream] <= '0;
@@ -446,6 +459,7 @@ module tg_ibm_reader
         stream_read_words_q[stream_start.stream] <= '0;
         stream_out_frame_q[stream_start.stream] <= stream_start.frame;
         stream_chained_q[stream_start.stream] <= 1'b0;
+        stream_fast_q[stream_start.stream] <= (stream_start.port_map & egress_fast_map) != '0;
       end
 
       // Chained frame on the issue side
