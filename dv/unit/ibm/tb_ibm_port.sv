@@ -172,10 +172,12 @@ module tb_ibm_port #(
 
   // Prefill of a copy read from the buffer, from the rule in the design notes:
   // a frame of the ingress MTU in words times a fraction set by the two
-  // speeds, plus eight words, never above the frame or the egress limit
+  // speeds, plus eight words, never above the frame or the egress limit. The
+  // ingress counts as fast if it was at SOF or its own speed bit is set now.
   function automatic int model_prefill(input tb_ibm_frame frame, input int port,
                                        input logic [NUM_XPORTS-1:0] map);
     bit  egress_fast;
+    bit  ingress_fast;
     int  words;
     real fraction;
     int  prefill;
@@ -183,7 +185,8 @@ module tb_ibm_port #(
     // The arbiter never mixes speeds in one stream, but this testbench does,
     // and the stream then counts as fast
     egress_fast = (map & egress_fast_map) != '0;
-    if (frame.speed25) begin
+    ingress_fast = frame.speed25 || (!CPU_INSTANCE && egress_fast_map[DUT_PORT]);
+    if (ingress_fast) begin
       fraction = egress_fast ? 0.75 : 0.625;
     end else begin
       fraction = egress_fast ? 0.4375 : 0.0625;
