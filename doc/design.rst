@@ -489,6 +489,22 @@ covered.
 The rule rests on the read budget. If the budget lets more streams share an
 ingress, k has to be worked out again.
 
+A ``COMMIT`` can change a port's speed while its frames wait in the buffer or
+while a stream to it chains. The bypass share of an ingress follows the speed
+the port runs at now, while the frame facts keep the speed at its SOF, so the
+reader takes the ingress side of k from the faster of the two when the copy's
+read begins. For example, a 1,518-byte frame stored at 10G for a 10G egress
+gets P = 68 rather than 14 once its ingress has been committed to 25G, because
+the 25G bypass leaves the two streams about 0.16 words a cycle each against
+the 0.24 that its egress drains. The egress side of k and the budget of the
+stream both come from the egress speed at the grant, so a stream whose
+egresses have changed speed since then is offered no more chained copies. The
+next head needs a grant of its own at the new speed.
+
+A ``COMMIT`` that lands after a copy's read has begun is not covered. Its
+prefill is already on the header beat, and a copy granted at 10G can be drained
+at 25G, or a 10G ingress can start a 25G bypass, while it is read.
+
 Arbiter and crossbar
 --------------------
 

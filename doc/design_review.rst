@@ -502,8 +502,10 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        copy granted before the ``COMMIT`` can meet this, and chaining carries
        it to copies taken hundreds of cycles later.
      - high
-     - Not fixed. The chain must end when the egress speed differs from the
-       one the stream was granted at.
+     - Fixed for chained copies. The reader offers no chained copy on a stream
+       whose egresses have changed speed since its start, so the next head
+       needs a grant at the new speed. A ``COMMIT`` landing while a copy is
+       already read is still open and listed in the known issues.
      - not covered yet
    * - 40
      - A 10G ingress stores a 9,216-byte frame for a 25G egress (10G to 25G is
@@ -516,9 +518,12 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        dry about 165 words before its end. A 1,518-byte frame (prefill 50)
        runs dry about 21 words early. This does not depend on chaining.
      - high
-     - Not fixed. The prefill must take the larger bypass share of the two
-       ingress speeds, or the ingress speed at the copy's start.
-     - not covered yet
+     - Fixed. The prefill takes the ingress side of k from the faster of the
+       speed at the frame's SOF and the speed committed when the copy's read
+       begins. A ``COMMIT`` landing while the copy is already read is still
+       open and listed in the known issues.
+     - top-level case ``ingress_speed_up_read`` (underran at a 10G egress
+       before the fix)
    * - 41
      - Ingress 3 chains 64-byte copies to 10G egress 7 when port 7 is put in
        soft reset for 20 cycles. The conditions for a chain do not include

@@ -392,7 +392,10 @@ cut through to a 10G egress.
 
 The prefill threshold ``P`` of a copy read from the buffer is set from the MTU
 of its ingress port as taken at the frame's SOF and from the two port speeds,
-with no regard to the frame's own length::
+with no regard to the frame's own length. The ingress speed is 25G if the port
+ran at 25G at the frame's SOF or is committed to 25G when the copy's read
+begins, and the egress speed is the one committed when the copy's read
+begins::
 
   W = (MTU + 31) >> 4
   P = min(W, ((W * k + 15) >> 4) + 8, 448)
