@@ -19,8 +19,13 @@ BURST = 220
 
 
 def build(seed):
+    return build_commit(seed, "ingress_speed_up_read", None)
+
+
+def build_commit(seed, name, commit_cycle):
+    """Commits ingress 0 to 25G once its frames are in, or at commit_cycle."""
     speeds = {0: SPEED_10G, 3: SPEED_10G, SLOW_TARGET: SPEED_10G}
-    stimulus, rng = new_case("ingress_speed_up_read", 8, seed, speeds)
+    stimulus, rng = new_case(name, 8, seed, speeds)
     configure(stimulus, mtu=SIZE, per_port={holder: {"mtu": 9216} for holder, _, _ in HOLDS})
     unicast_entries(stimulus, (FAST_TARGET, SLOW_TARGET) + IDLE_EGRESSES)
     stimulus.go()
@@ -40,7 +45,7 @@ def build(seed):
         cycle += frame_cycles(SIZE, SPEED_10G) + 4
 
     # Ingress 0 idles, changes speed and commits
-    cycle += 20
+    cycle = max(cycle + 20, commit_cycle or 0)
     stimulus.write(reg.port_reg(0, reg.PORT_CFG), SPEED_25G | (1 << 1), cycle=cycle - 10)
     stimulus.change_speed(0, SPEED_25G, cycle)
     stimulus.commit()
