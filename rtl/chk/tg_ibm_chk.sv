@@ -43,6 +43,7 @@ module tg_ibm_chk
     input logic [NUM_XPORTS-1:0] chain_map,
     input logic [NUM_XPORTS-1:0] chain_uc_allow,
     input logic [NUM_XPORTS-1:0] chain_mc_allow,
+    input logic [NUM_XPORTS-1:0] egress_fast_map,
     input logic out_valid,
     input logic [STREAM_W-1:0] out_stream,
     input logic out_eop,
@@ -236,6 +237,21 @@ module tg_ibm_chk
   assert property (@(posedge clk) disable iff (!rst_n) !chain_valid || chain_mc || $onehot(
       chain_map
   ));
+  // A chain keeps the read budget of its start, so it must not outlive a
+  // change of its egress speed
+  logic [READ_STREAMS-1:0] start_fast_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_fast_q <= '0;
+    end else if (start_valid && (int'(start_stream) < READ_STREAMS)) begin
+      start_fast_q[start_stream] <= (start_map & egress_fast_map) != '0;
+    end
+  end
+  a_chain_same_speed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chain_valid || (int'(chain_stream) >= READ_STREAMS) ||
+      (((chain_map & egress_fast_map) != '0) == start_fast_q[chain_stream]));
+
   a_release_whole :
   assert property (@(posedge clk) disable iff (!rst_n) &release_whole);
 
@@ -278,6 +294,7 @@ bind tg_ibm tg_ibm_chk u_ibm_chk (
     .chain_map(stream_chain.port_map),
     .chain_uc_allow(arb_ibm_chain.uc_map),
     .chain_mc_allow(arb_ibm_chain.mc_map),
+    .egress_fast_map(egress_fast_map),
     .out_valid(ibm_xbar_beat.valid),
     .out_stream(ibm_xbar_beat.stream),
     .out_eop(ibm_xbar_beat.beat.eop),
