@@ -506,7 +506,9 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        whose egresses have changed speed since its start, so the next head
        needs a grant at the new speed. A ``COMMIT`` landing while a copy is
        already read is still open and listed in the known issues.
-     - not covered yet
+     - top-level case ``egress_speed_up_chain``, in which the checker's
+       ``a_chain_same_speed`` fired before the fix (the copy, at an MTU of
+       1,518 bytes, did not run dry)
    * - 40
      - A 10G ingress stores a 9,216-byte frame for a 25G egress (10G to 25G is
        stored first, prefill 261 words from k = 7). A ``COMMIT`` then sets the
