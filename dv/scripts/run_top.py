@@ -47,7 +47,8 @@ CASES += ("runt_phases_25g", "ptp_sync_lane0_25g", "ptp_stored_udp_25g", "tx_com
 # One queue at line rate
 CASES += ("burst_rate",)
 # Port speed committed while a stored copy waits for its read
-CASES += ("ingress_speed_up_read", "ingress_speed_up_during_read", "egress_speed_up_chain")
+CASES += ("ingress_speed_up_read", "ingress_speed_up_during_read", "egress_speed_up_chain",
+          "egress_speed_up_read")
 # Sustained load at line rate and the service bound at the pins
 CASES += ("permutation_sustained", "permutation_long_25g", "permutation_10g",
           "permutation_mixed", "uniform_random_sustained", "head_wait_round")

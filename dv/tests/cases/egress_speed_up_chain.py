@@ -20,8 +20,13 @@ BURST = 150
 
 
 def build(seed):
+    return build_change(seed, "egress_speed_up_chain", SMALL, 60)
+
+
+def build_change(seed, name, small, delay):
+    """Commits egress 5 to 25G delay cycles after its holder's frame should end."""
     speeds = {port: SPEED_10G for port in (0,) + HOLDERS + (CHAINED,) + OTHERS}
-    stimulus, rng = new_case("egress_speed_up_chain", 8, seed, speeds)
+    stimulus, rng = new_case(name, 8, seed, speeds)
     configure(stimulus, mtu=SIZE, per_port={holder: {"mtu": 9216} for holder in HOLDERS})
     unicast_entries(stimulus, (CHAINED,) + OTHERS + IDLE_EGRESSES)
     stimulus.go()
@@ -36,8 +41,8 @@ def build(seed):
     # Two long copies for each other egress, then short copies and one long
     # copy for the egress whose stream chains
     cycle = 30
-    targets = OTHERS * 2 + (CHAINED,) * SMALL + (CHAINED,)
-    sizes = (SIZE,) * 4 + (64,) * SMALL + (SIZE,)
+    targets = OTHERS * 2 + (CHAINED,) * small + (CHAINED,)
+    sizes = (SIZE,) * 4 + (64,) * small + (SIZE,)
     for target, size in zip(targets, sizes):
         data = packets.test_frame(station(target), source(0), size, tag)
         stimulus.frame(0, cycle, data, lane=rng.choice((0, 8)))
@@ -45,7 +50,7 @@ def build(seed):
         cycle += frame_cycles(size, SPEED_10G) + 2
 
     # Egress 5 goes to 25G while its stream reads the short copies
-    change = free_cycle + 60
+    change = free_cycle + delay
     stimulus.write(reg.port_reg(CHAINED, reg.PORT_CFG), SPEED_25G | (1 << 1), cycle=change - 10)
     stimulus.change_speed(CHAINED, SPEED_25G, change)
     stimulus.commit()
