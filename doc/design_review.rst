@@ -508,7 +508,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        already read is still open and listed in the known issues.
      - top-level case ``egress_speed_up_chain``, in which the checker's
        ``a_chain_same_speed`` fired before the fix (the copy, at an MTU of
-       1,518 bytes, did not run dry)
+       1,518 bytes, did not run dry), and ``egress_speed_up_read`` for the
+       open form (fails)
    * - 40
      - A 10G ingress stores a 9,216-byte frame for a 25G egress (10G to 25G is
        stored first, prefill 261 words from k = 7). A ``COMMIT`` then sets the
@@ -525,7 +526,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        begins. A ``COMMIT`` landing while the copy is already read is still
        open and listed in the known issues.
      - top-level case ``ingress_speed_up_read`` (underran at a 10G egress
-       before the fix)
+       before the fix), and ``ingress_speed_up_during_read`` for the open
+       form (fails)
    * - 41
      - Ingress 3 chains 64-byte copies to 10G egress 7 when port 7 is put in
        soft reset for 20 cycles. The conditions for a chain do not include
