@@ -14,9 +14,9 @@ module tg_editor
     input logic rst_n,
 
     input logic editor_flush,
-    input tg_trailer_e trailer_mode,
+    input tg_tx_set_t [TX_SET_LEAD:0] tx_history,
     input logic [7:0] device_id,
-    input logic ptp_enable,
+    input logic start_waiting,
     input logic start_taken,
     input logic start_lane8,
     input tg_speed_e port_speed,
@@ -53,6 +53,7 @@ module tg_editor
   typedef enum logic [1:0] {
     EDIT_IDLE,
     EDIT_BODY,
+    EDIT_END,
     EDIT_TAIL
   } tg_edit_state_e;
 
@@ -71,7 +72,6 @@ module tg_editor
   logic untag_q;
   logic untagged_q;
   logic err_q;
-  tg_trailer_e trailer_q;
   logic [TRAILER_BYTES-1:0][7:0] trailer_bytes_q;
   logic [LEN_W-1:0] sent_q;
   logic [TAIL_W-1:0] tail_length_q;
@@ -97,8 +97,38 @@ module tg_editor
   logic [TAIL_W-1:0] tail_remaining;
   logic tail_last;
 
-  logic emit;
+  // Frame end
+  logic end_active;
+  logic end_release;
+  logic end_in_word;
   logic end_fill;
+  logic [COUNT_W-1:0] end_residue_next;
+  logic end_unseen;
+  logic set_known_early;
+  tg_tx_set_t end_set;
+  logic end_word_late;
+
+  // Transmit set of the frame, fixed at the strobe that takes its /S/
+  logic start_seen_q;
+  logic start_early_q;
+  logic [1:0] start_owed_q;
+  logic [1:0] owed_left;
+  // Only the trailer and PTP fields are read here. The departure stamp takes
+  // the speed and compensation of the same cycle from the history.
+  /* verilator lint_off UNUSEDSIGNAL */
+  tg_tx_set_t frame_set_q;
+  tg_tx_set_t early_set_q;
+  tg_tx_set_t lead_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tg_trailer_e trailer_mode;
+  logic header_take;
+  logic start_own;
+  logic ptp_may;
+  logic ptp_off_early;
+  logic ptp_off_launch;
+  logic speed_may_25g;
+
+  logic emit;
   logic [TAIL_W-1:0] end_tail_taken;
   logic emit_eop;
   logic [NBYTES_W-1:0] emit_nbytes;
@@ -111,7 +141,6 @@ module tg_editor
   /* verilator lint_on UNUSEDSIGNAL */
 
   // One-step correction
-  logic ptp_on_q;
   logic [2:0] beat_count_q;
   logic captured_q;
   logic capture;
@@ -123,6 +152,8 @@ module tg_editor
   logic checksum_ready;
   logic patch_ready;
   logic emit_overlap;
+  logic stage_ptp_known;
+  logic stage_ptp_on;
   logic overlap_correction;
   logic overlap_checksum;
   logic front_overlap_correction;
@@ -174,7 +205,7 @@ module tg_editor
     head_trailer[11] = 8'(fifo_head.src_port);
   end
 
-  assign trailer_length = (trailer_q == TRAILER_OFF) ? '0 : TAIL_W'(TRAILER_BYTES);
+  assign trailer_length = (trailer_mode == TRAILER_OFF) ? '0 : TAIL_W'(TRAILER_BYTES);
   assign tail_remaining = tail_length_q - tail_offset_q;
   assign tail_last = (tail_remaining <= TAIL_W'(LANES));
 
@@ -201,6 +232,8 @@ module tg_editor
         chunk[index] = tail_byte(tail_offset_q + TAIL_W'(index), pad_length_q, trailer_bytes_q);
       end
       chunk_count = tail_last ? COUNT_W'(tail_remaining) : COUNT_W'(LANES);
+    end else if (state_q == EDIT_END) begin
+      chunk_count = '0;
     end else if (strip_tag) begin
       chunk_count = COUNT_W'(VLAN_TAG_OFFSET);
     end
@@ -224,7 +257,7 @@ module tg_editor
   assign merged_count = residue_count_q + chunk_count;
 
   // FCS drop and pad size
-  assign strip_count = (trailer_q == TRAILER_APPEND) ? '0 :
+  assign strip_count = (trailer_mode == TRAILER_APPEND) ? '0 :
       (merged_count < COUNT_W'(FCS_BYTES)) ? merged_count : COUNT_W'(FCS_BYTES);
   assign end_count = merged_count - strip_count;
   assign body_length = sent_q + LEN_W'(end_count);
@@ -236,10 +269,29 @@ module tg_editor
   end
   assign tail_length = pad_length + trailer_length;
 
+  // End word and what stays for the tail
+  always_comb begin
+    end_in_word = (COUNT_W'(tail_length) + end_count <= COUNT_W'(LANES));
+    end_fill = !end_in_word && (end_count < COUNT_W'(LANES));
+    if (end_in_word || end_fill) begin
+      end_residue_next = '0;
+    end else begin
+      end_residue_next = end_count - COUNT_W'(LANES);
+    end
+  end
+
+  // A short frame whose /S/ has not left ends with the set of this cycle, to
+  // avoid an underrun of its next word, and keeps that set. Only runts of
+  // about 35 bytes are this short. A frame whose /S/ waits to leave ends as
+  // soon as its set is sure.
+  assign end_release = start_seen_q || set_known_early || (sent_q < LEN_W'(2 * LANES));
+  assign end_active = ((state_q == EDIT_BODY) && head_is_data && fifo_head.beat.eop &&
+                       (start_seen_q || set_known_early)) ||
+      ((state_q == EDIT_END) && end_release);
+
   // Step decision
   always_comb begin
     emit = 1'b0;
-    end_fill = 1'b0;
     emit_eop = 1'b0;
     emit_nbytes = NBYTES_W'(LANES);
     residue_count_next = residue_count_q;
@@ -266,21 +318,23 @@ module tg_editor
 
       EDIT_BODY: begin
         if (head_is_data) begin
-          if (fifo_head.beat.eop) begin
+          if (fifo_head.beat.eop && !start_seen_q && !set_known_early) begin
+            // The end waits for the frame's transmit set. A word of frame
+            // bytes goes ahead, but never the last one, so the end word is
+            // not left empty.
+            emit = (merged_count > COUNT_W'(RESIDUE_BYTES));
+            residue_count_next = emit ? merged_count - COUNT_W'(LANES) : merged_count;
+            state_next = EDIT_END;
+          end else if (fifo_head.beat.eop) begin
             // The first tail bytes fill the end word, so a padded frame ends
             // in the cycle of its end beat
-            if (COUNT_W'(tail_length) + end_count <= COUNT_W'(LANES)) begin
-              emit = 1'b1;
-              emit_eop = 1'b1;
+            emit = 1'b1;
+            emit_eop = end_in_word;
+            if (end_in_word) begin
               emit_nbytes = NBYTES_W'(COUNT_W'(tail_length) + end_count);
-              residue_count_next = '0;
-              state_next = EDIT_IDLE;
-            end else begin
-              emit = 1'b1;
-              end_fill = (end_count < COUNT_W'(LANES));
-              residue_count_next = end_fill ? '0 : end_count - COUNT_W'(LANES);
-              state_next = EDIT_TAIL;
             end
+            residue_count_next = end_residue_next;
+            state_next = end_in_word ? EDIT_IDLE : EDIT_TAIL;
           end else begin
             // Four bytes stay back in case they turn out to be the FCS
             emit = (merged_count >= COUNT_W'(RESIDUE_BYTES));
@@ -288,6 +342,19 @@ module tg_editor
           end
           step = !emit || stage_ready;
           fifo_pop = step;
+        end
+      end
+
+      EDIT_END: begin
+        if (end_release) begin
+          emit = 1'b1;
+          emit_eop = end_in_word;
+          if (end_in_word) begin
+            emit_nbytes = NBYTES_W'(COUNT_W'(tail_length) + end_count);
+          end
+          residue_count_next = end_residue_next;
+          state_next = end_in_word ? EDIT_IDLE : EDIT_TAIL;
+          step = stage_ready;
         end
       end
 
@@ -326,7 +393,7 @@ module tg_editor
     front_beat.err = emit_eop && ((state_q == EDIT_BODY) ? fifo_head.beat.err : err_q);
     front_beat.nbytes = emit_nbytes;
     front_beat.data = merged[LANES-1:0];
-    if (state_q == EDIT_BODY && fifo_head.beat.eop) begin
+    if (end_active) begin
       for (int index = 0; index < LANES; index++) begin
         if (COUNT_W'(index) >= end_count) begin
           front_beat.data[index*8+:8] =
@@ -384,9 +451,15 @@ module tg_editor
   assign overlap_checksum = stage_overlap_checksum_q && stage_live;
   assign emit_overlap = overlap_correction || overlap_checksum;
 
-  // A word waits only for the fields it holds
-  assign patch_ready = (!overlap_correction || correction_ready) &&
-      (!overlap_checksum || checksum_ready);
+  // A word that holds the fields waits until the frame's set is known, and
+  // then for the fields only if the set has PTP correction on. At 25G a /S/
+  // already loaded leaves in this cycle or the next, so the set is known once
+  // the two sets it may take agree.
+  assign stage_ptp_known = start_seen_q || ptp_off_early ||
+      (set_known_early && !lead_set.ptp_corr);
+  assign stage_ptp_on = start_seen_q && frame_set_q.ptp_corr;
+  assign patch_ready = !emit_overlap || (stage_ptp_known && (!stage_ptp_on ||
+      ((!overlap_correction || correction_ready) && (!overlap_checksum || checksum_ready))));
 
   assign payload_valid = stage_valid_q && patch_ready;
   assign stage_take = payload_valid && payload_ready;
@@ -394,10 +467,10 @@ module tg_editor
   always_comb begin
     payload = stage_beat_q;
     for (int index = 0; index < LANES; index++) begin
-      if (stage_live && stage_correction_hit_q[index]) begin
+      if (stage_ptp_on && stage_live && stage_correction_hit_q[index]) begin
         payload.data[index*8+:8] = new_correction[63-stage_correction_byte_q[index]*8-:8];
       end
-      if (stage_live && stage_checksum_hit_q[index]) begin
+      if (stage_ptp_on && stage_live && stage_checksum_hit_q[index]) begin
         payload.data[index*8+:8] =
             stage_checksum_byte_q[index] ? new_checksum[7:0] : new_checksum[15:8];
       end
@@ -418,13 +491,11 @@ module tg_editor
       first_beat_q <= 1'b0;
       sop_pending_q <= 1'b0;
       beat_count_q <= '0;
-      ptp_on_q <= 1'b0;
       captured_q <= 1'b0;
       cancel_q <= 1'b0;
       untag_q <= 1'b0;
       untagged_q <= 1'b0;
       err_q <= 1'b0;
-      trailer_q <= TRAILER_OFF;
       prefill_words_q <= WORD_CNT_W'(EGRESS_PREFILL_WORDS);
       sent_q <= '0;
       tail_length_q <= '0;
@@ -435,7 +506,6 @@ module tg_editor
       residue_count_q <= '0;
       first_beat_q <= 1'b0;
       beat_count_q <= '0;
-      ptp_on_q <= 1'b0;
       captured_q <= 1'b0;
       cancel_q <= 1'b0;
       sop_pending_q <= 1'b0;
@@ -460,6 +530,12 @@ module tg_editor
           sent_q <= sent_q + LEN_W'(LANES);
         end
 
+        if (end_active) begin
+          tail_length_q <= tail_length;
+          pad_length_q <= pad_length;
+          tail_offset_q <= end_tail_taken;
+        end
+
         unique case (state_q)
           EDIT_IDLE: begin
             if (head_is_header) begin
@@ -468,11 +544,9 @@ module tg_editor
               sop_pending_q <= 1'b1;
               untag_q <= fifo_head.untag;
               beat_count_q <= '0;
-              ptp_on_q <= ptp_enable;
               captured_q <= 1'b0;
               cancel_q <= 1'b0;
               untagged_q <= 1'b0;
-              trailer_q <= trailer_mode;
               prefill_words_q <= fifo_head.prefill_words;
               sent_q <= '0;
             end
@@ -487,9 +561,6 @@ module tg_editor
             end
             if (fifo_head.beat.eop) begin
               err_q <= fifo_head.beat.err;
-              tail_length_q <= tail_length;
-              pad_length_q <= pad_length;
-              tail_offset_q <= end_tail_taken;
             end
           end
           EDIT_TAIL: begin
@@ -523,12 +594,14 @@ module tg_editor
       .parse(parse)
   );
 
-  // We correct an event message whose correctionField ends by byte 63. Over
+  // We correct an event message whose correctionField ends by byte 63, if the
+  // frame's set has PTP correction on. Its old values are captured and its
+  // fields are held in the output register whatever the setting. Over
   // UDP the checksum must still be in the residue when the last correctionField
   // byte arrives. Every IPv4 header length that fits allows this, and the check
   // keeps an odd frame from waiting on itself.
   assign correction_last = parse.correction_offset + OFFSET_W'(7);
-  assign patch_frame = ptp_on_q && parse.ptp_event && !correction_last[OFFSET_W-1] &&
+  assign patch_frame = parse.ptp_event && !correction_last[OFFSET_W-1] &&
       (!parse.ptp_over_udp || correction_last[3:0] >= 4'd5);
   assign correction_out = LEN_W'(parse.correction_offset) - (untagged_q ? LEN_W'(4) : '0);
   assign checksum_out = LEN_W'(parse.checksum_offset) - (untagged_q ? LEN_W'(4) : '0);
@@ -606,13 +679,107 @@ module tg_editor
   // A frame that may need correction waits to start until its old values are
   // held, so the sum for its departure cycle is ready when its /S/ leaves.
   // Fast-path copies launch on their own cycle and are not held.
-  assign editor_launch_ok = !ptp_on_q || (state_q != EDIT_BODY) || captured_q ||
+  assign editor_launch_ok = !ptp_may || (state_q != EDIT_BODY) || captured_q ||
       ((beat_count_q >= 3'(PARSE_BEATS)) && !patch_frame);
 
   // At 25G the second payload word is loaded in the cycle whose strobe takes a
   // lane-0 /S/, before the sum for that cycle is held, so a frame with
-  // correctionField bytes in that word starts in lane 8
-  assign editor_lane0_ok = !(patch_frame && (port_speed == SPEED_25G) &&
-                             (correction_out < LEN_W'(2 * LANES)));
+  // correctionField bytes in that word starts in lane 8 unless its set is
+  // sure to have correction off. A runt whose end still waits for its set
+  // starts in lane 8 too, because its third word would come too late.
+  assign editor_lane0_ok = !(patch_frame && speed_may_25g && !ptp_off_launch &&
+                             (correction_out < LEN_W'(2 * LANES))) && !end_word_late;
+
+  // Frame's transmit set
+  assign lead_set = tx_history[TX_SET_LEAD];
+  assign header_take = step && (state_q == EDIT_IDLE) && head_is_header;
+  assign start_own = start_taken && (start_owed_q == '0);
+  assign owed_left = start_owed_q - 2'(start_taken && (start_owed_q != '0));
+  assign end_unseen = step && end_active && !start_seen_q;
+  assign end_set = set_known_early ? lead_set : tx_history[0];
+  assign trailer_mode = start_seen_q ? frame_set_q.trailer : end_set.trailer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen_q <= 1'b1;
+      start_early_q <= 1'b0;
+      start_owed_q <= '0;
+      frame_set_q <= '0;
+      early_set_q <= '0;
+    end else if (editor_flush) begin
+      start_seen_q <= 1'b1;
+      start_early_q <= 1'b0;
+      start_owed_q <= '0;
+    end else if (header_take) begin
+      // The /S/ of a fast-path copy may leave before its header is read
+      start_seen_q <= start_early_q || start_own;
+      start_early_q <= 1'b0;
+      start_owed_q <= owed_left;
+      frame_set_q <= start_early_q ? early_set_q : lead_set;
+    end else begin
+      // A frame that ends before its /S/ leaves has that /S/ skipped, and a
+      // later one belongs to the next frame
+      start_owed_q <= owed_left + 2'(end_unseen && !start_own);
+      if (start_own && !start_seen_q) begin
+        start_seen_q <= 1'b1;
+        frame_set_q  <= end_unseen ? end_set : lead_set;
+      end else if (start_own) begin
+        start_early_q <= 1'b1;
+        early_set_q   <= lead_set;
+      end else if (end_unseen) begin
+        start_seen_q <= 1'b1;
+        frame_set_q  <= end_set;
+      end
+    end
+  end
+
+  // Sets a copy may still take
+  always_comb begin
+    ptp_may = 1'b0;
+    speed_may_25g = 1'b0;
+    for (int age = 0; age <= TX_SET_LEAD; age++) begin
+      ptp_may = ptp_may || tx_history[age].ptp_corr;
+      speed_may_25g = speed_may_25g || (tx_history[age].speed == SPEED_25G);
+    end
+    ptp_off_launch = 1'b1;
+    for (int age = 1; age < TX_SET_LEAD; age++) begin
+      ptp_off_launch = ptp_off_launch && !tx_history[age].ptp_corr &&
+          (tx_history[age].speed == SPEED_25G);
+    end
+    ptp_off_early = !start_seen_q && (start_owed_q == '0) && start_waiting;
+    for (int age = TX_SET_LEAD - 1; age <= TX_SET_LEAD; age++) begin
+      ptp_off_early = ptp_off_early && !tx_history[age].ptp_corr &&
+          (tx_history[age].speed == SPEED_25G);
+    end
+  end
+
+  // Once /S/ waits in the transmit register, the strobe that takes it comes
+  // within one cycle at 25G and four at 10G. The frame's set is then known
+  // if every set it may take has the same trailer and PTP fields.
+  always_comb begin
+    logic same_all;
+    logic same_25g;
+    same_all = 1'b1;
+    for (int age = 0; age < TX_SET_LEAD; age++) begin
+      same_all = same_all && (tx_history[age].trailer == lead_set.trailer) &&
+          (tx_history[age].ptp_corr == lead_set.ptp_corr);
+    end
+    same_25g = (tx_history[TX_SET_LEAD-1].trailer == lead_set.trailer) &&
+        (tx_history[TX_SET_LEAD-1].ptp_corr == lead_set.ptp_corr) &&
+        (tx_history[TX_SET_LEAD-1].speed == SPEED_25G) && (lead_set.speed == SPEED_25G);
+    set_known_early = !start_seen_q && (start_owed_q == '0) && start_waiting &&
+        (same_all || same_25g);
+  end
+
+  // A runt's end words after /S/ must reach a lane-0 start in time
+  always_comb begin
+    end_word_late = 1'b0;
+    if (!start_seen_q && state_q == EDIT_END) begin
+      end_word_late = (sent_q < LEN_W'(3 * LANES));
+    end else if (!start_seen_q && state_q == EDIT_BODY && head_is_data && fifo_head.beat.eop) begin
+      end_word_late = (sent_q < LEN_W'(2 * LANES)) ||
+          ((sent_q < LEN_W'(3 * LANES)) && (merged_count <= COUNT_W'(RESIDUE_BYTES)));
+    end
+  end
 
 endmodule

@@ -61,6 +61,11 @@ module tg_egress
 
   logic framer_idle;
 
+  // Committed transmit set of this cycle and of each of the last TX_SET_LEAD
+  tg_tx_set_t [TX_SET_LEAD:0] tx_history;
+  tg_tx_set_t [TX_SET_LEAD:1] tx_history_q;
+
+  logic start_waiting;
   logic start_taken;
   logic start_lane8;
   // The departure stamp has no consumer in the egress. The transparent
@@ -94,6 +99,23 @@ module tg_egress
   assign fifo_wdata.prefill_words = xbar_egress_beat.prefill_words;
   assign fifo_wdata.beat = xbar_egress_beat.beat;
 
+  // Transmit set history
+  always_comb begin
+    tx_history[0].trailer = cfg.trailer;
+    tx_history[0].ptp_corr = cfg.ptp_corr;
+    tx_history[0].speed = cfg.speed;
+    tx_history[0].tx_comp = cfg.tx_comp;
+    tx_history[TX_SET_LEAD:1] = tx_history_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_history_q <= '0;
+    end else begin
+      tx_history_q <= tx_history[TX_SET_LEAD-1:0];
+    end
+  end
+
   always_comb begin
     launch = arb_egress_launch;
     launch.valid = arb_egress_launch.valid && !port_off;
@@ -119,9 +141,9 @@ module tg_egress
       .clk(clk),
       .rst_n(rst_n),
       .editor_flush(port_off),
-      .trailer_mode(cfg.trailer),
+      .tx_history(tx_history),
       .device_id(global_cfg.device_id),
-      .ptp_enable(cfg.ptp_corr),
+      .start_waiting(start_waiting),
       .start_taken(start_taken),
       .start_lane8(start_lane8),
       .port_speed(cfg.speed),
@@ -167,8 +189,9 @@ module tg_egress
   // Departure stamp
   assign start_lane8 = pcs_tx_word.ctrl[LANES/2] &&
       (pcs_tx_word.data[(LANES/2)*8+:8] == XGMII_START);
-  assign start_taken = pcs_tx_strobe &&
-      (start_lane8 || (pcs_tx_word.ctrl[0] && pcs_tx_word.data[7:0] == XGMII_START));
+  assign start_waiting = start_lane8 ||
+      (pcs_tx_word.ctrl[0] && pcs_tx_word.data[7:0] == XGMII_START);
+  assign start_taken = pcs_tx_strobe && start_waiting;
 
   tg_departure_stamp u_stamp (
       .clk(clk),
@@ -176,8 +199,8 @@ module tg_egress
       .stamp_flush(port_off),
       .stamp_start(start_taken),
       .stamp_lane8(start_lane8),
-      .stamp_speed(cfg.speed),
-      .tx_comp(cfg.tx_comp),
+      .stamp_speed(tx_history[TX_SET_LEAD].speed),
+      .tx_comp(tx_history[TX_SET_LEAD].tx_comp),
       .time_now(time_now),
       .departure_valid(departure_valid),
       .departure(departure)
