@@ -1,6 +1,7 @@
-// Egress port discard and launch checks
+// Egress port discard, launch and transmit settings checks
 module tg_egress_chk
   import tg_pkg::*;
+  import tg_egress_pkg::*;
 (
     input logic clk,
     // Assertions sample the reset to disable themselves
@@ -18,8 +19,86 @@ module tg_egress_chk
     input logic patch_departure_valid,
     input logic [FR_W-1:0] patch_departure_fr,
     input logic [FR_W-1:0] fr_now,
-    input logic [FR_W-1:0] fr_ahead
+    input logic [FR_W-1:0] fr_ahead,
+    input tg_trailer_e cfg_trailer,
+    input logic start_taken,
+    input logic end_step,
+    input logic end_short,
+    input tg_trailer_e end_trailer,
+    input logic start_early_q,
+    input logic [1:0] start_owed_q
 );
+
+  // Committed trailer mode of each of the last cycles, kept apart from the
+  // egress's own history
+  tg_trailer_e trailer_past_q[TX_SET_LEAD];
+
+  always_ff @(posedge clk) begin
+    trailer_past_q[0] <= cfg_trailer;
+    for (int age = 1; age < TX_SET_LEAD; age++) begin
+      trailer_past_q[age] <= trailer_past_q[age-1];
+    end
+  end
+
+  // Modes taken by /S/ strobes whose frame end the editor has not edited yet.
+  // The count goes below zero for a frame that ends before its /S/ leaves,
+  // whose mode is then checked at the strobe. A runt with fewer than two words
+  // sent at its end takes another set and is not checked.
+  tg_trailer_e taken_q[2];
+  int taken_count_q;
+  logic ended_check_q;
+  tg_trailer_e ended_trailer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_check_q <= 1'b0;
+    end else if (port_off) begin
+      ended_check_q <= 1'b0;
+    end else if (end_step && !start_taken && taken_count_q == 0) begin
+      ended_check_q <= !end_short;
+      ended_trailer_q <= end_trailer;
+    end else if (start_taken && taken_count_q < 0) begin
+      ended_check_q <= 1'b0;
+    end
+  end
+
+  // A frame that ended before its /S/ left had the mode of four cycles before its strobe
+  a_ended_trailer :
+  assert property (@(posedge clk) disable iff (!rst_n || port_off)
+                   (start_taken && !end_step && taken_count_q == -1 && ended_check_q) |->
+                   (ended_trailer_q == trailer_past_q[TX_SET_LEAD-1]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_count_q <= 0;
+    end else if (port_off) begin
+      taken_count_q <= 0;
+    end else if (start_taken && end_step) begin
+      if (taken_count_q > 0) begin
+        taken_q[0] <= (taken_count_q > 1) ? taken_q[1] : trailer_past_q[TX_SET_LEAD-1];
+        taken_q[1] <= trailer_past_q[TX_SET_LEAD-1];
+      end
+    end else if (start_taken) begin
+      if (taken_count_q >= 0) begin
+        taken_q[(taken_count_q > 0) ? 1 : 0] <= trailer_past_q[TX_SET_LEAD-1];
+      end
+      taken_count_q <= taken_count_q + 1;
+    end else if (end_step) begin
+      taken_q[0] <= taken_q[1];
+      taken_count_q <= taken_count_q - 1;
+    end
+  end
+
+  // A frame ends with the trailer mode committed four cycles before its /S/ strobe
+  a_end_trailer :
+  assert property (@(posedge clk) disable iff (!rst_n || port_off)
+                   (end_step && taken_count_q > 0) |-> (end_trailer == taken_q[0]));
+
+  // At most one /S/ of a frame not yet read, and none while one is owed
+  a_start_taken_count :
+  assert property (@(posedge clk) disable iff (!rst_n || port_off)
+                   (taken_count_q <= 2) && (taken_count_q >= -2) &&
+                   !(start_early_q && start_owed_q != '0) && (start_owed_q <= 2'd2));
 
   // No store while off
   a_discard_while_off :
@@ -65,5 +144,12 @@ bind tg_egress tg_egress_chk u_egress_chk (
     .patch_departure_valid(u_editor.u_patch.departure_valid),
     .patch_departure_fr(u_editor.u_patch.departure_fr),
     .fr_now(time_now.fr),
-    .fr_ahead(time_now.fr_ahead)
+    .fr_ahead(time_now.fr_ahead),
+    .cfg_trailer(cfg.trailer),
+    .start_taken(start_taken),
+    .end_step(u_editor.step && u_editor.end_active),
+    .end_short(32'(u_editor.sent_q) < 2 * tg_pkg::LANES),
+    .end_trailer(u_editor.trailer_mode),
+    .start_early_q(u_editor.start_early_q),
+    .start_owed_q(u_editor.start_owed_q)
 );
