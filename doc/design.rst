@@ -695,6 +695,63 @@ frame's header beat, and the editor keeps it while the frame is in its hands.
 Such a frame starts in lane 0 when the gap allows, because its first word is
 already in the framer.
 
+Transmit settings
+~~~~~~~~~~~~~~~~~
+
+A copy leaves with the committed transmit set of the cycle four before the
+strobe that takes its /S/. The egress keeps the set of each of the last four
+cycles in a short shift register, so the set of that cycle is at hand when the
+strobe comes, and the editor keeps it for the frame. The departure stamp takes
+its speed and compensation from the same cycle. The transparent clock's sums
+for each candidate departure cycle are formed from compensation and speed
+that have passed through four registers, so they agree with it. Its two other
+ways to a residence do not yet: a frame whose /S/ leaves before that pipeline
+is full takes the compensation of two cycles before the strobe, and one that
+takes its residence from the departure stamp queue takes that of one cycle
+before.
+
+The /S/ of a stored copy can leave long after the editor has read the copy's
+header, and the editor may reach the end of a short frame before its /S/ has
+left. The editor therefore makes every choice that depends on the settings as
+late as the frame allows:
+
+* The trailer mode decides whether the FCS is dropped, how much padding an
+  untagged frame needs and what follows the body. When the end beat arrives
+  before the set is known, the editor sends on the words that hold frame
+  bytes in every mode, keeps the last 5 to 20 bytes in its residue and waits
+  in a state of its own (``EDIT_END``). The set is known from the cycle after
+  the /S/ strobe, and the end then goes out as before. It is known sooner once
+  the /S/ word waits in the transmit register, because the strobe then comes
+  within a cycle at 25G and within four at 10G. If every set the copy may
+  still take has the same trailer mode and correction setting, the end goes
+  out at once, and at 25G this gives the next frame's first word the cycle it
+  needs to start in the gap that the deficit idle count allows. For a frame
+  of 64 bytes or more the end is early enough for the framer at both speeds
+  and in both lanes.
+* PTP correction. The editor captures the old correctionField and checksum
+  of every event message, whatever the setting. A word that holds those
+  fields waits in the output register until the set is known, and then waits
+  for the new values only if the set has correction on. At 25G a /S/ that is
+  already in the transmit register leaves in this cycle or the next, so the
+  word can go as soon as the two sets that the copy may take both have
+  correction off. A frame whose correctionField starts in the second word
+  starts in lane 0 at 25G only when the sets of the three cycles before the
+  launch all have correction off and 25G speed.
+* Whether a stored copy waits for its old values before launching is decided
+  on any of the last five sets having correction on, so a late commit that
+  turns correction on still finds the values in time at 25G. At 10G the strobe
+  can come up to five cycles after the launch, and there is time to finish
+  the sum after it.
+
+A fast-path copy may put out its /S/ before the editor has read its header.
+The editor then keeps that strobe's set aside and gives it to the frame when
+the header arrives. A runt so short that the editor reaches its end with
+fewer than two words sent cannot wait for its set without running the framer
+dry. It takes the set of the cycle in which the editor reaches its end, and
+the strobe of its /S/, which comes later, is skipped. A runt whose end waits
+for its set with fewer than three words sent starts in lane 8, since its third
+word would reach a lane-0 start too late.
+
 Transparent clock
 -----------------
 
