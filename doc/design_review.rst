@@ -301,9 +301,13 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        defined outcome: the hold, the lane and the transmit compensation are
        fixed before /S/, while the interface takes settings at departure.
      - low
-     - None yet. The boundary cycle must be fixed in the interface.
-     - top-level cases ``tx_commit_stored`` and ``tx_commit_boundary`` (both
-       fail, known issues)
+     - The interface fixes the boundary at the committed set of four cycles
+       before the /S/ strobe. The egress keeps the sets of the last four
+       cycles, and the editor takes the one that the strobe selects. The frame
+       end and any word with PTP fields wait until that set is known (see
+       *Transmit settings* in the design notes). Three exceptions are known
+       issues.
+     - top-level cases ``tx_commit_stored`` and ``tx_commit_boundary``
    * - 30
      - The requirement that all copies of a multicast frame to idle egresses
        leave in one cycle is narrowed in the interface to egresses of one
