@@ -105,7 +105,6 @@ module tg_editor
   logic [COUNT_W-1:0] end_residue_next;
   logic end_unseen;
   logic set_known_early;
-  tg_tx_set_t end_set;
   logic end_word_late;
 
   // Transmit set of the frame, fixed at the strobe that takes its /S/
@@ -280,10 +279,10 @@ module tg_editor
     end
   end
 
-  // A short frame whose /S/ has not left ends with the set of this cycle, to
-  // avoid an underrun of its next word, and keeps that set. Only runts of
-  // about 35 bytes are this short. A frame whose /S/ waits to leave ends as
-  // soon as its set is sure.
+  // A short frame whose /S/ has not left ends with the set of four cycles
+  // before, to avoid an underrun of its next word, and keeps that set. Only
+  // runts of about 35 bytes are this short. A frame whose /S/ waits to leave
+  // ends as soon as its set is sure.
   assign end_release = start_seen_q || set_known_early || (sent_q < LEN_W'(2 * LANES));
   assign end_active = ((state_q == EDIT_BODY) && head_is_data && fifo_head.beat.eop &&
                        (start_seen_q || set_known_early)) ||
@@ -696,8 +695,7 @@ module tg_editor
   assign start_own = start_taken && (start_owed_q == '0);
   assign owed_left = start_owed_q - 2'(start_taken && (start_owed_q != '0));
   assign end_unseen = step && end_active && !start_seen_q;
-  assign end_set = set_known_early ? lead_set : tx_history[0];
-  assign trailer_mode = start_seen_q ? frame_set_q.trailer : end_set.trailer;
+  assign trailer_mode = start_seen_q ? frame_set_q.trailer : lead_set.trailer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -722,53 +720,78 @@ module tg_editor
       start_owed_q <= owed_left + 2'(end_unseen && !start_own);
       if (start_own && !start_seen_q) begin
         start_seen_q <= 1'b1;
-        frame_set_q  <= end_unseen ? end_set : lead_set;
+        frame_set_q  <= lead_set;
       end else if (start_own) begin
         start_early_q <= 1'b1;
         early_set_q   <= lead_set;
       end else if (end_unseen) begin
         start_seen_q <= 1'b1;
-        frame_set_q  <= end_set;
+        frame_set_q  <= lead_set;
       end
     end
   end
 
-  // Sets a copy may still take
-  always_comb begin
-    ptp_may = 1'b0;
-    speed_may_25g = 1'b0;
-    for (int age = 0; age <= TX_SET_LEAD; age++) begin
-      ptp_may = ptp_may || tx_history[age].ptp_corr;
-      speed_may_25g = speed_may_25g || (tx_history[age].speed == SPEED_25G);
-    end
-    ptp_off_launch = 1'b1;
-    for (int age = 1; age < TX_SET_LEAD; age++) begin
-      ptp_off_launch = ptp_off_launch && !tx_history[age].ptp_corr &&
-          (tx_history[age].speed == SPEED_25G);
-    end
-    ptp_off_early = !start_seen_q && (start_owed_q == '0) && start_waiting;
-    for (int age = TX_SET_LEAD - 1; age <= TX_SET_LEAD; age++) begin
-      ptp_off_early = ptp_off_early && !tx_history[age].ptp_corr &&
-          (tx_history[age].speed == SPEED_25G);
+  // Sets a copy may still take. Each flag is formed a cycle ahead from the
+  // history one place younger, so that only the newest set is compared late.
+  logic ptp_may_q;
+  logic speed_may_25g_q;
+  logic ptp_off_launch_q;
+  logic sets_off_25g_q;
+  logic sets_same_25g_q;
+  logic sets_same_q;
+
+  // The flags below name the ages of a lead of four cycles
+  if (TX_SET_LEAD != 4) begin : g_lead_check
+    $error("tg_editor needs a transmit set lead of four cycles");
+  end
+
+  // Fields that change what the editor sends
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [2:0] edit_fields(input tg_tx_set_t set);
+    return {set.trailer, set.ptp_corr};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptp_may_q <= 1'b0;
+      speed_may_25g_q <= 1'b0;
+      ptp_off_launch_q <= 1'b0;
+      sets_off_25g_q <= 1'b0;
+      sets_same_25g_q <= 1'b0;
+      sets_same_q <= 1'b0;
+    end else begin
+      ptp_may_q <= tx_history[0].ptp_corr || tx_history[1].ptp_corr ||
+          tx_history[2].ptp_corr || tx_history[3].ptp_corr;
+      speed_may_25g_q <= (tx_history[0].speed == SPEED_25G) ||
+          (tx_history[1].speed == SPEED_25G) || (tx_history[2].speed == SPEED_25G) ||
+          (tx_history[3].speed == SPEED_25G);
+      sets_same_q <= (edit_fields(tx_history[1]) == edit_fields(tx_history[0])) &&
+          (edit_fields(tx_history[2]) == edit_fields(tx_history[0])) &&
+          (edit_fields(tx_history[3]) == edit_fields(tx_history[0]));
+      ptp_off_launch_q <= !tx_history[0].ptp_corr && !tx_history[1].ptp_corr &&
+          !tx_history[2].ptp_corr && (tx_history[0].speed == SPEED_25G) &&
+          (tx_history[1].speed == SPEED_25G) && (tx_history[2].speed == SPEED_25G);
+      sets_off_25g_q <= !tx_history[2].ptp_corr && !tx_history[3].ptp_corr &&
+          (tx_history[2].speed == SPEED_25G) && (tx_history[3].speed == SPEED_25G);
+      sets_same_25g_q <= (edit_fields(tx_history[2]) == edit_fields(tx_history[3])) &&
+          (tx_history[2].speed == SPEED_25G) && (tx_history[3].speed == SPEED_25G);
     end
   end
+
+  assign ptp_may = ptp_may_q || tx_history[0].ptp_corr;
+  assign speed_may_25g = speed_may_25g_q || (tx_history[0].speed == SPEED_25G);
+  assign ptp_off_launch = ptp_off_launch_q;
 
   // Once /S/ waits in the transmit register, the strobe that takes it comes
   // within one cycle at 25G and four at 10G. The frame's set is then known
   // if every set it may take has the same trailer and PTP fields.
   always_comb begin
-    logic same_all;
-    logic same_25g;
-    same_all = 1'b1;
-    for (int age = 0; age < TX_SET_LEAD; age++) begin
-      same_all = same_all && (tx_history[age].trailer == lead_set.trailer) &&
-          (tx_history[age].ptp_corr == lead_set.ptp_corr);
-    end
-    same_25g = (tx_history[TX_SET_LEAD-1].trailer == lead_set.trailer) &&
-        (tx_history[TX_SET_LEAD-1].ptp_corr == lead_set.ptp_corr) &&
-        (tx_history[TX_SET_LEAD-1].speed == SPEED_25G) && (lead_set.speed == SPEED_25G);
-    set_known_early = !start_seen_q && (start_owed_q == '0) && start_waiting &&
-        (same_all || same_25g);
+    logic frame_unseen;
+    frame_unseen = !start_seen_q && (start_owed_q == '0) && start_waiting;
+    ptp_off_early = frame_unseen && sets_off_25g_q;
+    set_known_early = frame_unseen && (sets_same_25g_q ||
+        (sets_same_q && (edit_fields(tx_history[0]) == edit_fields(tx_history[1]))));
   end
 
   // A runt's end words after /S/ must reach a lane-0 start in time

@@ -61,7 +61,7 @@ module tg_egress
 
   logic framer_idle;
 
-  // Committed transmit set of this cycle and of each of the last TX_SET_LEAD
+  // Committed transmit set, indexed by its age in cycles
   tg_tx_set_t [TX_SET_LEAD:0] tx_history;
   tg_tx_set_t [TX_SET_LEAD:1] tx_history_q;
 
