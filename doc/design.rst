@@ -747,8 +747,8 @@ A fast-path copy may put out its /S/ before the editor has read its header.
 The editor then keeps that strobe's set aside and gives it to the frame when
 the header arrives. A runt so short that the editor reaches its end with
 fewer than two words sent cannot wait for its set without running the framer
-dry. It takes the set of the cycle in which the editor reaches its end, and
-the strobe of its /S/, which comes later, is skipped. A runt whose end waits
+dry. It takes the set of four cycles before the cycle in which the editor
+reaches its end, and the strobe of its /S/, which comes later, is skipped. A runt whose end waits
 for its set with fewer than three words sent starts in lane 8, since its third
 word would reach a lane-0 start too late.
 
