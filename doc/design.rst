@@ -715,7 +715,7 @@ header, and the editor may reach the end of a short frame before its /S/ has
 left. The editor therefore makes every choice that depends on the settings as
 late as the frame allows:
 
-* The trailer mode decides whether the FCS is dropped, how much padding an
+* Trailer mode. It decides whether the FCS is dropped, how much padding an
   untagged frame needs and what follows the body. When the end beat arrives
   before the set is known, the editor sends on the words that hold frame
   bytes in every mode, keeps the last 5 to 20 bytes in its residue and waits
@@ -737,8 +737,8 @@ late as the frame allows:
   correction off. A frame whose correctionField starts in the second word
   starts in lane 0 at 25G only when the sets of the three cycles before the
   launch all have correction off and 25G speed.
-* Whether a stored copy waits for its old values before launching is decided
-  on any of the last five sets having correction on, so a late commit that
+* Launch of a stored copy. Whether it waits for its old values is decided on
+  any of the last five sets having correction on, so a late commit that
   turns correction on still finds the values in time at 25G. At 10G the strobe
   can come up to five cycles after the launch, and there is time to finish
   the sum after it.
@@ -748,9 +748,9 @@ The editor then keeps that strobe's set aside and gives it to the frame when
 the header arrives. A runt so short that the editor reaches its end with
 fewer than two words sent cannot wait for its set without running the framer
 dry. It takes the set of four cycles before the cycle in which the editor
-reaches its end, and the strobe of its /S/, which comes later, is skipped. A runt whose end waits
-for its set with fewer than three words sent starts in lane 8, since its third
-word would reach a lane-0 start too late.
+reaches its end, and the strobe of its /S/, which comes later, is skipped. A
+runt whose end waits for its set with fewer than three words sent starts in
+lane 8, since its third word would reach a lane-0 start too late.
 
 Transparent clock
 -----------------
