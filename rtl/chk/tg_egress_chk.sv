@@ -55,7 +55,7 @@ module tg_egress_chk
     end else if (port_off) begin
       ended_check_q <= 1'b0;
     end else if (end_step && !start_taken && taken_count_q == 0) begin
-      ended_check_q <= !end_short;
+      ended_check_q   <= !end_short;
       ended_trailer_q <= end_trailer;
     end else if (start_taken && taken_count_q < 0) begin
       ended_check_q <= 1'b0;
@@ -79,8 +79,10 @@ module tg_egress_chk
         taken_q[1] <= trailer_past_q[TX_SET_LEAD-1];
       end
     end else if (start_taken) begin
-      if (taken_count_q >= 0) begin
-        taken_q[(taken_count_q > 0) ? 1 : 0] <= trailer_past_q[TX_SET_LEAD-1];
+      if (taken_count_q == 0) begin
+        taken_q[0] <= trailer_past_q[TX_SET_LEAD-1];
+      end else if (taken_count_q > 0) begin
+        taken_q[1] <= trailer_past_q[TX_SET_LEAD-1];
       end
       taken_count_q <= taken_count_q + 1;
     end else if (end_step) begin

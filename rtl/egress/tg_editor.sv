@@ -454,8 +454,7 @@ module tg_editor
   // then for the fields only if the set has PTP correction on. At 25G a /S/
   // already loaded leaves in this cycle or the next, so the set is known once
   // the two sets it may take agree.
-  assign stage_ptp_known = start_seen_q || ptp_off_early ||
-      (set_known_early && !lead_set.ptp_corr);
+  assign stage_ptp_known = start_seen_q || ptp_off_early || (set_known_early && !lead_set.ptp_corr);
   assign stage_ptp_on = start_seen_q && frame_set_q.ptp_corr;
   assign patch_ready = !emit_overlap || (stage_ptp_known && (!stage_ptp_on ||
       ((!overlap_correction || correction_ready) && (!overlap_checksum || checksum_ready))));
@@ -531,7 +530,7 @@ module tg_editor
 
         if (end_active) begin
           tail_length_q <= tail_length;
-          pad_length_q <= pad_length;
+          pad_length_q  <= pad_length;
           tail_offset_q <= end_tail_taken;
         end
 
@@ -699,21 +698,21 @@ module tg_editor
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_seen_q <= 1'b1;
+      start_seen_q  <= 1'b1;
       start_early_q <= 1'b0;
-      start_owed_q <= '0;
-      frame_set_q <= '0;
-      early_set_q <= '0;
+      start_owed_q  <= '0;
+      frame_set_q   <= '0;
+      early_set_q   <= '0;
     end else if (editor_flush) begin
-      start_seen_q <= 1'b1;
+      start_seen_q  <= 1'b1;
       start_early_q <= 1'b0;
-      start_owed_q <= '0;
+      start_owed_q  <= '0;
     end else if (header_take) begin
       // The /S/ of a fast-path copy may leave before its header is read
-      start_seen_q <= start_early_q || start_own;
+      start_seen_q  <= start_early_q || start_own;
       start_early_q <= 1'b0;
-      start_owed_q <= owed_left;
-      frame_set_q <= start_early_q ? early_set_q : lead_set;
+      start_owed_q  <= owed_left;
+      frame_set_q   <= start_early_q ? early_set_q : lead_set;
     end else begin
       // A frame that ends before its /S/ leaves has that /S/ skipped, and a
       // later one belongs to the next frame
@@ -746,11 +745,13 @@ module tg_editor
   end
 
   // Fields that change what the editor sends
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [2:0] edit_fields(input tg_tx_set_t set);
-    return {set.trailer, set.ptp_corr};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TX_SET_LEAD-1:0][2:0] history_fields;
+
+  always_comb begin
+    for (int age = 0; age < TX_SET_LEAD; age++) begin
+      history_fields[age] = {tx_history[age].trailer, tx_history[age].ptp_corr};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -766,15 +767,14 @@ module tg_editor
       speed_may_25g_q <= (tx_history[0].speed == SPEED_25G) ||
           (tx_history[1].speed == SPEED_25G) || (tx_history[2].speed == SPEED_25G) ||
           (tx_history[3].speed == SPEED_25G);
-      sets_same_q <= (edit_fields(tx_history[1]) == edit_fields(tx_history[0])) &&
-          (edit_fields(tx_history[2]) == edit_fields(tx_history[0])) &&
-          (edit_fields(tx_history[3]) == edit_fields(tx_history[0]));
+      sets_same_q <= (history_fields[1] == history_fields[0]) &&
+          (history_fields[2] == history_fields[0]) && (history_fields[3] == history_fields[0]);
       ptp_off_launch_q <= !tx_history[0].ptp_corr && !tx_history[1].ptp_corr &&
           !tx_history[2].ptp_corr && (tx_history[0].speed == SPEED_25G) &&
           (tx_history[1].speed == SPEED_25G) && (tx_history[2].speed == SPEED_25G);
       sets_off_25g_q <= !tx_history[2].ptp_corr && !tx_history[3].ptp_corr &&
           (tx_history[2].speed == SPEED_25G) && (tx_history[3].speed == SPEED_25G);
-      sets_same_25g_q <= (edit_fields(tx_history[2]) == edit_fields(tx_history[3])) &&
+      sets_same_25g_q <= (history_fields[2] == history_fields[3]) &&
           (tx_history[2].speed == SPEED_25G) && (tx_history[3].speed == SPEED_25G);
     end
   end
@@ -791,7 +791,7 @@ module tg_editor
     frame_unseen = !start_seen_q && (start_owed_q == '0) && start_waiting;
     ptp_off_early = frame_unseen && sets_off_25g_q;
     set_known_early = frame_unseen && (sets_same_25g_q ||
-        (sets_same_q && (edit_fields(tx_history[0]) == edit_fields(tx_history[1]))));
+        (sets_same_q && (history_fields[0] == history_fields[1])));
   end
 
   // A runt's end words after /S/ must reach a lane-0 start in time
