@@ -62,6 +62,7 @@ rtl/xbar/tg_xbar_out.sv
 
 rtl/egress/tg_egress_pkg.sv
 rtl/egress/tg_departure_stamp.sv
+rtl/egress/tg_editor_settings.sv
 rtl/egress/tg_editor.sv
 rtl/egress/tg_egress.sv
 rtl/egress/tg_egress_fifo.sv

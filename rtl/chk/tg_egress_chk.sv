@@ -152,6 +152,6 @@ bind tg_egress tg_egress_chk u_egress_chk (
     .end_step(u_editor.step && u_editor.end_active),
     .end_short(32'(u_editor.sent_q) < 2 * tg_pkg::LANES),
     .end_trailer(u_editor.trailer_mode),
-    .start_early_q(u_editor.start_early_q),
-    .start_owed_q(u_editor.start_owed_q)
+    .start_early_q(u_editor.u_settings.start_early_q),
+    .start_owed_q(u_editor.u_settings.start_owed_q)
 );

@@ -103,25 +103,14 @@ module tg_editor
   logic end_in_word;
   logic end_fill;
   logic [COUNT_W-1:0] end_residue_next;
-  logic end_unseen;
   logic set_known_early;
   logic end_word_late;
 
   // Transmit set of the frame, fixed at the strobe that takes its /S/
-  logic start_seen_q;
-  logic start_early_q;
-  logic [1:0] start_owed_q;
-  logic [1:0] owed_left;
-  // Only the trailer and PTP fields are read here. The departure stamp takes
-  // the speed and compensation of the same cycle from the history.
-  /* verilator lint_off UNUSEDSIGNAL */
-  tg_tx_set_t frame_set_q;
-  tg_tx_set_t early_set_q;
-  tg_tx_set_t lead_set;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic start_seen;
   tg_trailer_e trailer_mode;
-  logic header_take;
-  logic start_own;
+  logic frame_ptp_on;
+  logic lead_ptp_on;
   logic ptp_may;
   logic ptp_off_early;
   logic ptp_off_launch;
@@ -283,9 +272,9 @@ module tg_editor
   // before, to avoid an underrun of its next word, and keeps that set. Only
   // runts of about 35 bytes are this short. A frame whose /S/ waits to leave
   // ends as soon as its set is sure.
-  assign end_release = start_seen_q || set_known_early || (sent_q < LEN_W'(2 * LANES));
+  assign end_release = start_seen || set_known_early || (sent_q < LEN_W'(2 * LANES));
   assign end_active = ((state_q == EDIT_BODY) && head_is_data && fifo_head.beat.eop &&
-                       (start_seen_q || set_known_early)) ||
+                       (start_seen || set_known_early)) ||
       ((state_q == EDIT_END) && end_release);
 
   // Step decision
@@ -317,7 +306,7 @@ module tg_editor
 
       EDIT_BODY: begin
         if (head_is_data) begin
-          if (fifo_head.beat.eop && !start_seen_q && !set_known_early) begin
+          if (fifo_head.beat.eop && !start_seen && !set_known_early) begin
             // The end waits for the frame's transmit set. A word of frame
             // bytes goes ahead, but never the last one, so the end word is
             // not left empty.
@@ -454,8 +443,8 @@ module tg_editor
   // then for the fields only if the set has PTP correction on. At 25G a /S/
   // already loaded leaves in this cycle or the next, so the set is known once
   // the two sets it may take agree.
-  assign stage_ptp_known = start_seen_q || ptp_off_early || (set_known_early && !lead_set.ptp_corr);
-  assign stage_ptp_on = start_seen_q && frame_set_q.ptp_corr;
+  assign stage_ptp_known = start_seen || ptp_off_early || (set_known_early && !lead_ptp_on);
+  assign stage_ptp_on = start_seen && frame_ptp_on;
   assign patch_ready = !emit_overlap || (stage_ptp_known && (!stage_ptp_on ||
       ((!overlap_correction || correction_ready) && (!overlap_checksum || checksum_ready))));
 
@@ -689,117 +678,32 @@ module tg_editor
                              (correction_out < LEN_W'(2 * LANES))) && !end_word_late;
 
   // Frame's transmit set
-  assign lead_set = tx_history[TX_SET_LEAD];
-  assign header_take = step && (state_q == EDIT_IDLE) && head_is_header;
-  assign start_own = start_taken && (start_owed_q == '0);
-  assign owed_left = start_owed_q - 2'(start_taken && (start_owed_q != '0));
-  assign end_unseen = step && end_active && !start_seen_q;
-  assign trailer_mode = start_seen_q ? frame_set_q.trailer : lead_set.trailer;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_seen_q  <= 1'b1;
-      start_early_q <= 1'b0;
-      start_owed_q  <= '0;
-      frame_set_q   <= '0;
-      early_set_q   <= '0;
-    end else if (editor_flush) begin
-      start_seen_q  <= 1'b1;
-      start_early_q <= 1'b0;
-      start_owed_q  <= '0;
-    end else if (header_take) begin
-      // The /S/ of a fast-path copy may leave before its header is read
-      start_seen_q  <= start_early_q || start_own;
-      start_early_q <= 1'b0;
-      start_owed_q  <= owed_left;
-      frame_set_q   <= start_early_q ? early_set_q : lead_set;
-    end else begin
-      // A frame that ends before its /S/ leaves has that /S/ skipped, and a
-      // later one belongs to the next frame
-      start_owed_q <= owed_left + 2'(end_unseen && !start_own);
-      if (start_own && !start_seen_q) begin
-        start_seen_q <= 1'b1;
-        frame_set_q  <= lead_set;
-      end else if (start_own) begin
-        start_early_q <= 1'b1;
-        early_set_q   <= lead_set;
-      end else if (end_unseen) begin
-        start_seen_q <= 1'b1;
-        frame_set_q  <= lead_set;
-      end
-    end
-  end
-
-  // Sets a copy may still take. Each flag is formed a cycle ahead from the
-  // history one place younger, so that only the newest set is compared late.
-  logic ptp_may_q;
-  logic speed_may_25g_q;
-  logic ptp_off_launch_q;
-  logic sets_off_25g_q;
-  logic sets_same_25g_q;
-  logic sets_same_q;
-
-  // The flags below name the ages of a lead of four cycles
-  if (TX_SET_LEAD != 4) begin : g_lead_check
-    $error("tg_editor needs a transmit set lead of four cycles");
-  end
-
-  // Fields that change what the editor sends
-  logic [TX_SET_LEAD-1:0][2:0] history_fields;
-
-  always_comb begin
-    for (int age = 0; age < TX_SET_LEAD; age++) begin
-      history_fields[age] = {tx_history[age].trailer, tx_history[age].ptp_corr};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ptp_may_q <= 1'b0;
-      speed_may_25g_q <= 1'b0;
-      ptp_off_launch_q <= 1'b0;
-      sets_off_25g_q <= 1'b0;
-      sets_same_25g_q <= 1'b0;
-      sets_same_q <= 1'b0;
-    end else begin
-      ptp_may_q <= tx_history[0].ptp_corr || tx_history[1].ptp_corr ||
-          tx_history[2].ptp_corr || tx_history[3].ptp_corr;
-      speed_may_25g_q <= (tx_history[0].speed == SPEED_25G) ||
-          (tx_history[1].speed == SPEED_25G) || (tx_history[2].speed == SPEED_25G) ||
-          (tx_history[3].speed == SPEED_25G);
-      sets_same_q <= (history_fields[1] == history_fields[0]) &&
-          (history_fields[2] == history_fields[0]) && (history_fields[3] == history_fields[0]);
-      ptp_off_launch_q <= !tx_history[0].ptp_corr && !tx_history[1].ptp_corr &&
-          !tx_history[2].ptp_corr && (tx_history[0].speed == SPEED_25G) &&
-          (tx_history[1].speed == SPEED_25G) && (tx_history[2].speed == SPEED_25G);
-      sets_off_25g_q <= !tx_history[2].ptp_corr && !tx_history[3].ptp_corr &&
-          (tx_history[2].speed == SPEED_25G) && (tx_history[3].speed == SPEED_25G);
-      sets_same_25g_q <= (history_fields[2] == history_fields[3]) &&
-          (tx_history[2].speed == SPEED_25G) && (tx_history[3].speed == SPEED_25G);
-    end
-  end
-
-  assign ptp_may = ptp_may_q || tx_history[0].ptp_corr;
-  assign speed_may_25g = speed_may_25g_q || (tx_history[0].speed == SPEED_25G);
-  assign ptp_off_launch = ptp_off_launch_q;
-
-  // Once /S/ waits in the transmit register, the strobe that takes it comes
-  // within one cycle at 25G and four at 10G. The frame's set is then known
-  // if every set it may take has the same trailer and PTP fields.
-  always_comb begin
-    logic frame_unseen;
-    frame_unseen = !start_seen_q && (start_owed_q == '0) && start_waiting;
-    ptp_off_early = frame_unseen && sets_off_25g_q;
-    set_known_early = frame_unseen && (sets_same_25g_q ||
-        (sets_same_q && (history_fields[0] == history_fields[1])));
-  end
+  tg_editor_settings u_settings (
+      .clk(clk),
+      .rst_n(rst_n),
+      .settings_flush(editor_flush),
+      .tx_history(tx_history),
+      .start_waiting(start_waiting),
+      .start_taken(start_taken),
+      .frame_start(step && (state_q == EDIT_IDLE) && head_is_header),
+      .frame_end(step && end_active),
+      .start_seen(start_seen),
+      .set_known_early(set_known_early),
+      .trailer_mode(trailer_mode),
+      .frame_ptp_on(frame_ptp_on),
+      .lead_ptp_on(lead_ptp_on),
+      .ptp_may(ptp_may),
+      .speed_may_25g(speed_may_25g),
+      .ptp_off_launch(ptp_off_launch),
+      .ptp_off_early(ptp_off_early)
+  );
 
   // A runt's end words after /S/ must reach a lane-0 start in time
   always_comb begin
     end_word_late = 1'b0;
-    if (!start_seen_q && state_q == EDIT_END) begin
+    if (!start_seen && state_q == EDIT_END) begin
       end_word_late = (sent_q < LEN_W'(3 * LANES));
-    end else if (!start_seen_q && state_q == EDIT_BODY && head_is_data && fifo_head.beat.eop) begin
+    end else if (!start_seen && state_q == EDIT_BODY && head_is_data && fifo_head.beat.eop) begin
       end_word_late = (sent_q < LEN_W'(2 * LANES)) ||
           ((sent_q < LEN_W'(3 * LANES)) && (merged_count <= COUNT_W'(RESIDUE_BYTES)));
     end

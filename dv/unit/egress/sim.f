@@ -6,6 +6,7 @@ rtl/egress/tg_egress_fifo.sv
 rtl/egress/tg_egress_parse.sv
 rtl/egress/tg_departure_stamp.sv
 rtl/egress/tg_ptp_patch.sv
+rtl/egress/tg_editor_settings.sv
 rtl/egress/tg_editor.sv
 rtl/egress/tg_framer.sv
 rtl/egress/tg_egress.sv
