@@ -745,7 +745,9 @@ late as the frame allows:
 
 A fast-path copy may put out its /S/ before the editor has read its header.
 The editor then keeps that strobe's set aside and gives it to the frame when
-the header arrives. A runt so short that the editor reaches its end with
+the header arrives. This record of strobes and frames, and the flags for the
+sets a copy may still take, sit in a small module of their own
+(``tg_editor_settings``). A runt so short that the editor reaches its end with
 fewer than two words sent cannot wait for its set without running the framer
 dry. It takes the set of four cycles before the cycle in which the editor
 reaches its end, and the strobe of its /S/, which comes later, is skipped. A
