@@ -786,10 +786,11 @@ strobe comes, and the editor keeps it for the frame. The departure stamp takes
 its speed and compensation from the same cycle. The transparent clock's sums
 for each candidate departure cycle are formed from compensation and speed
 that have passed through four registers, so they agree with it. Its two other
-ways to a residence do not yet: a frame whose /S/ leaves before that pipeline
-is full takes the compensation of two cycles before the strobe, and one that
-takes its residence from the departure stamp queue takes that of one cycle
-before.
+ways to a residence take the set of two cycles back from the egress's history
+and register it again. A frame whose /S/ leaves before that pipeline is full
+adds the time of the strobe's cycle to a base built from it, and a /S/ that
+leaves ahead of its header has its stamp offset from it, both as the set
+stood four cycles before the strobe.
 
 The /S/ of a stored copy can leave long after the editor has read the copy's
 header, and the editor may reach the end of a short frame before its /S/ has

@@ -649,6 +649,8 @@ module tg_editor
       .start_lane8(start_lane8),
       .port_speed(port_speed),
       .tx_comp(tx_comp),
+      .aged_speed(tx_history[2].speed),
+      .aged_comp(tx_history[2].tx_comp),
       .fr_now(fr_now),
       .fr_ahead(fr_ahead),
       .capture_valid(capture),

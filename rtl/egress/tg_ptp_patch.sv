@@ -25,6 +25,8 @@ module tg_ptp_patch
     input logic start_lane8,
     input tg_speed_e port_speed,
     input logic [31:0] tx_comp,
+    input tg_speed_e aged_speed,
+    input logic [31:0] aged_comp,
     input logic [FR_W-1:0] fr_now,
     input logic [FR_W-1:0] fr_ahead,
 
@@ -52,15 +54,29 @@ module tg_ptp_patch
   // Start offsets
   logic [SUM_W-1:0] offset_lane0_q;
   logic [SUM_W-1:0] offset_lane8_q;
+  logic [SUM_W-1:0] aged_lane0_q;
+  logic [SUM_W-1:0] aged_lane8_q;
+  logic [SUM_W-1:0] stamp_lane0_q;
+  logic [SUM_W-1:0] stamp_lane8_q;
   logic [SUM_W-1:0] start_offset;
-
-  assign start_offset = start_lane8 ? offset_lane8_q : offset_lane0_q;
 
   always_ff @(posedge clk) begin
     offset_lane0_q <= SUM_W'(tx_comp);
     offset_lane8_q <= SUM_W'(tx_comp) +
         ((port_speed == SPEED_25G) ? SUM_W'(LANE8_TIME_25G) : SUM_W'(LANE8_TIME_10G));
   end
+
+  // Offsets of the set a strobe takes. The aged set comes two cycles late, so
+  // these registers hold it three cycles old and the stamp's four.
+  always_ff @(posedge clk) begin
+    aged_lane0_q  <= SUM_W'(aged_comp);
+    aged_lane8_q  <= SUM_W'(aged_comp) +
+        ((aged_speed == SPEED_25G) ? SUM_W'(LANE8_TIME_25G) : SUM_W'(LANE8_TIME_10G));
+    stamp_lane0_q <= aged_lane0_q;
+    stamp_lane8_q <= aged_lane8_q;
+  end
+
+  assign start_offset = start_lane8 ? stamp_lane8_q : stamp_lane0_q;
 
   // Departure stamp of each /S/, ready in the cycle after it
   logic stamp_half_q;
@@ -138,6 +154,8 @@ module tg_ptp_patch
   logic [FR_W-1:0] frame_fr_q;
   logic [FR_W-1:0] base_lane0_q;
   logic [FR_W-1:0] base_lane8_q;
+  logic [FR_W-1:0] start_base_lane0_q;
+  logic [FR_W-1:0] start_base_lane8_q;
   logic [63:0] old_correction_q;
   logic [15:0] old_checksum_q;
   logic [15:0] old_inverted;
@@ -350,6 +368,8 @@ module tg_ptp_patch
     end
     base_lane0_q <= FR_W'(add_split(FR_W'(offset_lane0_q), ~frame_fr_q, 1'b1));
     base_lane8_q <= FR_W'(add_split(FR_W'(offset_lane8_q), ~frame_fr_q, 1'b1));
+    start_base_lane0_q <= FR_W'(add_split(FR_W'(aged_lane0_q), ~frame_fr_q, 1'b1));
+    start_base_lane8_q <= FR_W'(add_split(FR_W'(aged_lane8_q), ~frame_fr_q, 1'b1));
 
     if (capture_valid) begin
       old_correction_q <= old_correction;
@@ -369,8 +389,8 @@ module tg_ptp_patch
       held_lane0_q <= FR_W'(add_split(departure_q[0], ~frame_fr_q, 1'b1));
       held_lane8_q <= FR_W'(add_split(departure_q[0], ~frame_fr_q, 1'b1));
     end else if (own_start && !held_valid_q) begin
-      held_lane0_q <= FR_W'(add_split(fr_now, base_lane0_q, 1'b0));
-      held_lane8_q <= FR_W'(add_split(fr_now, base_lane8_q, 1'b0));
+      held_lane0_q <= FR_W'(add_split(fr_now, start_base_lane0_q, 1'b0));
+      held_lane8_q <= FR_W'(add_split(fr_now, start_base_lane8_q, 1'b0));
     end else if (!departed_q && !own_start) begin
       held_lane0_q <= a_lane0_q;
       held_lane8_q <= a_lane8_q;

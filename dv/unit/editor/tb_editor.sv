@@ -92,6 +92,8 @@ module tb_editor;
       .start_lane8(patch_start_lane8),
       .port_speed(patch_speed),
       .tx_comp(patch_tx_comp),
+      .aged_speed(patch_speed),
+      .aged_comp(patch_tx_comp),
       .fr_now(patch_fr_now),
       .fr_ahead(patch_fr_ahead),
       .capture_valid(patch_capture),
