@@ -69,7 +69,7 @@ module tg_ptp_patch
   // Offsets of the set a strobe takes. The aged set comes two cycles late, so
   // these registers hold it three cycles old and the stamp's four.
   always_ff @(posedge clk) begin
-    aged_lane0_q  <= SUM_W'(aged_comp);
+    aged_lane0_q <= SUM_W'(aged_comp);
     aged_lane8_q  <= SUM_W'(aged_comp) +
         ((aged_speed == SPEED_25G) ? SUM_W'(LANE8_TIME_25G) : SUM_W'(LANE8_TIME_10G));
     stamp_lane0_q <= aged_lane0_q;
