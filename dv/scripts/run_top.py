@@ -43,7 +43,8 @@ CASES += ("fastpath_streams_busy", "idle_egress_edge", "multicast_mixed_speed",
           "learning_rate", "rx_commit_boundary", "cpu_egress_load", "reserved_head_busy",
           "fastpath_collide", "fastpath_meets_queued")
 # PTP at 25G egresses, runts at every strobe phase and transmit settings at departure
-CASES += ("runt_phases_25g", "ptp_sync_lane0_25g", "ptp_stored_udp_25g", "tx_commit_sweep")
+CASES += ("runt_phases_25g", "ptp_sync_lane0_25g", "ptp_stored_udp_25g", "tx_commit_sweep",
+          "tx_commit_comp")
 # One queue at line rate
 CASES += ("burst_rate",)
 # Sustained load at line rate and the service bound at the pins
