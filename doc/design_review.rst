@@ -324,10 +324,10 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        before the /S/ strobe. The egress keeps the sets of the last four
        cycles, and the editor takes the one that the strobe selects. The frame
        end and any word with PTP fields wait until that set is known (see
-       *Transmit settings* in the design notes). Three exceptions are known
+       *Transmit settings* in the design notes). Two exceptions are known
        issues.
-     - top-level cases ``tx_commit_stored``, ``tx_commit_boundary`` and
-       ``tx_commit_sweep``
+     - top-level cases ``tx_commit_stored``, ``tx_commit_boundary``,
+       ``tx_commit_sweep`` and ``tx_commit_comp``
    * - 30
      - The requirement that all copies of a multicast frame to idle egresses
        leave in one cycle is narrowed in the interface to egresses of one
