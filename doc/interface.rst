@@ -341,7 +341,9 @@ and in these cases, where /S/ goes to lane 8 although lane 0 would do:
 
 * a copy launched on the fast path starts in lane 8 at its launch cycle;
 * a frame read from the buffer starts in lane 0 only once its first word is
-  in the framer.
+  in the framer;
+* a runt read from the buffer whose end reaches the editor, with fewer than
+  48 bytes passed on, before its /S/ has left may start in lane 8.
 
 For example, with ``d = 0`` and a frame whose /T/ is in lane 3, the shortest
 gap that meets the first rule and puts /S/ in lane 8 is 5 bytes, and ``d``
