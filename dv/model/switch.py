@@ -17,6 +17,10 @@ PAGES = 64
 PAGE_BYTES = 256
 HEADER_BYTES = 16
 TX_SETTINGS_LEAD = 4
+# Prefill factor k of the prefill rule by ingress and egress speed, and its cap in words
+PREFILL_FACTOR = {(tb.SPEED_25G, tb.SPEED_25G): 12, (tb.SPEED_25G, tb.SPEED_10G): 10,
+                  (tb.SPEED_10G, tb.SPEED_25G): 7, (tb.SPEED_10G, tb.SPEED_10G): 1}
+PREFILL_CAP = 448
 
 
 def pages(length):
@@ -495,6 +499,10 @@ class Switch:
                     copy.store_after = eof
                 start = max(self.egress_free[egress] + 1,
                             eof + 4 if stored else sof + tb.L_LAUNCH[in_speed])
+                if not stored:
+                    # A buffered cut-through copy cannot leave before its prefill has arrived,
+                    # which keeps its egress busy well past the launch cycle of a long frame
+                    start = max(start, min(eof, self.prefill_arrival(sof, settings, out)))
                 if decision["mc_class"]:
                     # The multicast queue serves its frames in order, one head at a time
                     start = max(start, self.multicast_head[ingress])
@@ -539,6 +547,14 @@ class Switch:
                                     mc_class=decision["mc_class"],
                                     must=record.get("cpu_must", True))
         return result
+
+    def prefill_arrival(self, sof, settings, out):
+        """Cycle by which the frame words of a copy's prefill threshold have arrived."""
+        whole = (settings.mtu + 31) >> 4
+        factor = PREFILL_FACTOR[(settings.speed, out.speed)]
+        prefill = min(whole, ((whole * factor + 15) >> 4) + 8, PREFILL_CAP)
+        # The threshold counts the copy's header word besides the frame's own words
+        return sof + int((8 + (prefill - 1) * 16) / tb.bytes_per_cycle(settings.speed))
 
     def idle_after(self, egress, start, edited, untagged, out):
         """First decision cycle after a fast-path copy whose /S/ leaves in lane 8 at start."""

@@ -46,6 +46,8 @@ CASES += ("fastpath_streams_busy", "idle_egress_edge", "multicast_mixed_speed",
 CASES += ("runt_phases_25g", "ptp_sync_lane0_25g", "ptp_stored_udp_25g", "tx_commit_sweep")
 # One queue at line rate
 CASES += ("burst_rate",)
+# Sustained load at line rate
+CASES += ("permutation_long_25g", "permutation_mixed", "uniform_random_sustained")
 
 
 def source_digest(root, file_list):
