@@ -277,21 +277,28 @@ package tg_pkg;
     logic valid;
     logic fast;
     logic mc;
+    // The egress still ends another copy, so the stream waits for its go
+    logic hold;
     logic [STREAM_W-1:0] stream;
     logic [NUM_XPORTS-1:0] port_map;
   } tg_grant_t;
 
-  // Stream release from one ingress
+  // Stream release from one ingress, and the early notice of a unicast copy
+  // that has read its last word and will not chain
   typedef struct packed {
     logic valid;
     logic [STREAM_W-1:0] stream;
+    logic ending;
+    logic [STREAM_W-1:0] ending_stream;
   } tg_release_t;
 
   // Egresses where an ingress may chain the next head of a queue onto the
-  // stream that serves it, by class of queue
+  // stream that serves it, by class of queue, and the held streams whose
+  // egress is handed over to them this cycle
   typedef struct packed {
     logic [NUM_XPORTS-1:0] uc_map;
     logic [NUM_XPORTS-1:0] mc_map;
+    logic [STREAMS-1:0] go;
   } tg_chain_t;
 
   // Crossbar connection of one egress

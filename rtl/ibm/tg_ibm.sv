@@ -309,6 +309,8 @@ module tg_ibm
       .stream_start(stream_start),
       .stream_chain(stream_chain),
       .egress_fast_map(egress_fast_map),
+      .arb_ibm_grant(arb_ibm_grant),
+      .arb_ibm_chain(arb_ibm_chain),
       .page_link(page_link),
       .frame_state(frame_state),
       .info_read(info_read),

@@ -36,11 +36,16 @@ module tg_ibm_queues
 
     // Arbiter
     output tg_arb_req_t ibm_arb_req,
+    // A held grant and the go that ends its wait are the reader's
+    // verilator lint_off UNUSEDSIGNAL
     input tg_grant_t arb_ibm_grant,
+    // verilator lint_on UNUSEDSIGNAL
     output tg_ibm_start_t stream_start,
 
     // Chained reads
+    // verilator lint_off UNUSEDSIGNAL
     input tg_chain_t arb_ibm_chain,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [READ_STREAMS-1:0] chain_want,
     input logic [PORT_W-1:0] chain_port[READ_STREAMS],
     input logic [READ_STREAMS-1:0] chain_mc,

@@ -5,7 +5,9 @@
 // a stream to a port whose egresses all show room, and a stream to the CPU
 // only when no other stream has a beat to send. A stream that has issued its
 // last word can be handed the next head of its queue, and then keeps its
-// egresses and goes on reading without a release.
+// egresses and goes on reading without a release. A unicast stream that will
+// not chain tells the arbiter early that it is ending, and a stream granted
+// behind such a copy reads ahead but sends nothing until its go.
 module tg_ibm_reader
   import tg_pkg::*;
   import tg_ibm_pkg::*;
@@ -19,6 +21,12 @@ module tg_ibm_reader
     input tg_ibm_chain_t stream_chain,
     // verilator lint_on UNUSEDSIGNAL
     input logic [NUM_XPORTS-1:0] egress_fast_map,
+    // The reader takes only the hold of a grant, and the go and unicast chain
+    // map of the arbiter's notice
+    // verilator lint_off UNUSEDSIGNAL
+    input tg_grant_t arb_ibm_grant,
+    input tg_chain_t arb_ibm_chain,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [PAGE_W-1:0] page_link[PAGES],
     input tg_ibm_frame_state_t frame_state[PAGES],
 
@@ -93,6 +101,13 @@ module tg_ibm_reader
   logic [PAGE_W-1:0] stream_out_frame_q[READ_STREAMS];
   tg_meta_t stream_next_meta_q[READ_STREAMS];
 
+  // Handover
+  logic [READ_STREAMS-1:0] stream_hold_q;
+  logic [READ_STREAMS-1:0] stream_held;
+  logic [READ_STREAMS-1:0] stream_ending_q;
+  logic [READ_STREAMS-1:0] ending_ready;
+  logic [STREAM_W-1:0] ending_pick;
+
   // Meta load, a cycle after the start
   logic load_valid_q;
   logic [STREAM_W-1:0] load_stream_q;
@@ -144,6 +159,7 @@ module tg_ibm_reader
 
   // Read issue
   logic [READ_STREAMS-1:0] issue_ready;
+  logic [READ_STREAMS-1:0] reads_fit;
   logic issue_any;
   logic [STREAM_W-1:0] issue_pick;
   logic [PAGE_W-1:0] issue_frame;
@@ -170,6 +186,10 @@ module tg_ibm_reader
           !stream_issued_last_q[stream] && (word < state.words) &&
           (used < (PREFETCH_COUNT_W + 1)'(PREFETCH_DEPTH)) &&
           !(bank_write_valid && (word[BANK_W-1:0] == bank_write_bank));
+      // Every word left to read of a whole frame has room in the prefetch FIFO
+      reads_fit[stream] = state.complete && (word <= state.words) &&
+          ((state.words - word) <= WORD_CNT_W'(PREFETCH_DEPTH)) &&
+          (WORD_CNT_W'(used) + (state.words - word) <= WORD_CNT_W'(PREFETCH_DEPTH));
     end
   end
   // verilator lint_on UNUSEDSIGNAL
@@ -226,7 +246,7 @@ module tg_ibm_reader
 
   always_comb begin
     for (int stream = 0; stream < READ_STREAMS; stream++) begin
-      out_ready[stream] = stream_active_q[stream] && !fifo_empty[stream] &&
+      out_ready[stream] = stream_active_q[stream] && !fifo_empty[stream] && !stream_held[stream] &&
           ((stream_map_q[stream] & ~egress_room_map) == '0);
     end
   end
@@ -262,7 +282,7 @@ module tg_ibm_reader
     end
   end
 
-  assign empty_pending = stream_active_q & stream_empty_q;
+  assign empty_pending = stream_active_q & stream_empty_q & ~stream_held;
   always_comb begin
     empty_pick = '0;
     for (int stream = READ_STREAMS - 1; stream >= 0; stream--) begin
@@ -297,6 +317,43 @@ module tg_ibm_reader
       ibm_arb_release.valid  = 1'b1;
       ibm_arb_release.stream = empty_pick;
     end
+    ibm_arb_release.ending = ending_ready != '0;
+    ibm_arb_release.ending_stream = ending_pick;
+  end
+
+  // Held streams. The go may come in the cycle of the grant, and it lets the
+  // stream send in its own cycle, so the header follows the end beat of the
+  // previous copy at once.
+  always_comb begin
+    for (int stream = 0; stream < READ_STREAMS; stream++) begin
+      logic hold_set;
+      hold_set = arb_ibm_grant.valid && arb_ibm_grant.hold &&
+          (arb_ibm_grant.stream == STREAM_W'(stream));
+      stream_held[stream] = (stream_hold_q[stream] || hold_set) && !arb_ibm_chain.go[stream];
+    end
+  end
+
+  // Ending notice, once per copy, from the cycle in which every word left to
+  // read fits the prefetch FIFO. Those words are then read within a few
+  // cycles whatever the egress does, before the next stream of the ingress can
+  // have read its prefill, so the read budget can come back. The notice is
+  // given only while the arbiter keeps the egress closed to chaining, which
+  // the queues also read, so a stream that has given it can no longer chain.
+  always_comb begin
+    for (int stream = 0; stream < READ_STREAMS; stream++) begin
+      ending_ready[stream] = stream_active_q[stream] && !stream_empty_q[stream] &&
+          !stream_cpu_q[stream] && stream_voq_q[stream] &&
+          (stream_issued_last_q[stream] || reads_fit[stream]) &&
+          !stream_chained_q[stream] && !stream_held[stream] && !stream_ending_q[stream] &&
+          (stream_port_q[stream] != PORT_W'(CPU_PORT)) &&
+          !arb_ibm_chain.uc_map[stream_port_q[stream]];
+    end
+    ending_pick = '0;
+    for (int stream = READ_STREAMS - 1; stream >= 0; stream--) begin
+      if (ending_ready[stream]) begin
+        ending_pick = STREAM_W'(stream);
+      end
+    end
   end
 
   assign stream_end_event.valid = out_last;
@@ -307,7 +364,7 @@ module tg_ibm_reader
     for (int stream = 0; stream < READ_STREAMS; stream++) begin
       chain_want[stream] = stream_active_q[stream] && !stream_empty_q[stream] &&
           !stream_cpu_q[stream] && stream_issued_last_q[stream] && !stream_chained_q[stream] &&
-          (stream_read_words_q[stream] < CHAIN_COUNT_W'(CHAIN_WORDS));
+          !stream_ending_q[stream] && (stream_read_words_q[stream] < CHAIN_COUNT_W'(CHAIN_WORDS));
       chain_port[stream] = stream_port_q[stream];
       chain_mc[stream] = !stream_voq_q[stream];
       chain_map[stream] = stream_map_q[stream];
@@ -377,6 +434,8 @@ module tg_ibm_reader
       stream_cpu_q <= '0;
       stream_voq_q <= '0;
       stream_chained_q <= '0;
+      stream_hold_q <= '0;
+      stream_ending_q <= '0;
       for (int stream = 0; stream < READ_STREAMS; stream++) begin
         stream_frame_q[stream] <= '0;
         stream_map_q[stream] <= '0;
@@ -399,6 +458,11 @@ module tg_ibm_reader
       load_cpu_q <= 1'b0;
       load_cut_q <= 1'b0;
     end else begin
+      stream_hold_q <= stream_held;
+      if (ending_ready != '0) begin
+        stream_ending_q[ending_pick] <= 1'b1;
+      end
+
       issue_valid_q <= issue_any;
       if (issue_any) begin
         issue_stream_q <= issue_pick;
@@ -446,6 +510,7 @@ module tg_ibm_reader
         stream_read_words_q[stream_start.stream] <= '0;
         stream_out_frame_q[stream_start.stream] <= stream_start.frame;
         stream_chained_q[stream_start.stream] <= 1'b0;
+        stream_ending_q[stream_start.stream] <= 1'b0;
       end
 
       // Chained frame on the issue side
