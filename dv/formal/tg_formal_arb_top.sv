@@ -64,7 +64,10 @@ module tg_formal_arb_top
       .rst_n(rst_n),
       .ibm_arb_fast_req(any_fast_req),
       .arb_ibm_grant(arb_ibm_grant),
-      .ibm_arb_release(any_release)
+      .ibm_arb_release(any_release),
+      .egress_next_q(u_arbiter.egress_next_q),
+      .next_src_q(u_arbiter.next_src_q),
+      .next_stream_q(u_arbiter.next_stream_q)
   );
 
 endmodule

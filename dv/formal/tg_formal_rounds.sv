@@ -28,6 +28,8 @@ module tg_formal_rounds
     input logic [NUM_XPORTS-1:0] grant_any_q,
     input logic [NUM_XPORTS-1:0] grant_held_q,
     input logic [NUM_XPORTS-1:0] egress_busy_q,
+    input logic [NUM_XPORTS-1:0] egress_ending_q,
+    input logic [NUM_XPORTS-1:0] egress_next_q,
     input logic [STREAMS-1:0] stream_busy_q[NUM_XPORTS],
     input logic [RATE_W-1:0] stream_rate_q[NUM_XPORTS][STREAMS],
     input logic [RATE_W-1:0] ingress_rate_q[NUM_XPORTS]
@@ -175,6 +177,7 @@ module tg_formal_rounds
   logic [PORT_W-1:0] egress_pick[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] granted_any;
   logic [NUM_XPORTS-1:0] fast_possible;
+  logic [NUM_XPORTS-1:0] closed;
   logic ready_last_q[CLASSES][NUM_XPORTS][NUM_PORTS];
 
   function automatic logic [PORT_W-1:0] distance(input logic [PORT_W-1:0] from,
@@ -192,6 +195,8 @@ module tg_formal_rounds
           granted_any[e] = 1'b1;
         end
       end
+      // Busy and taking no next copy, as in the cycle after every accept
+      closed[e] = egress_busy_q[e] && !(egress_ending_q[e] && !egress_next_q[e]);
       // Now, or next cycle once a release frees the egress
       fast_possible[e] = (!egress_busy_q[e] && !grant_held_q[e]) ||
           (!grant_any_q[e] && !granted_any[e]);
@@ -263,8 +268,7 @@ module tg_formal_rounds
             round_egress_state_idle : assert (held_q[c][i][e] || passes_q[c][i][e] == '0);
             round_egress_state_asked : assert (!ready_last_q[c][i][e] || grant_any_q[e]);
             round_egress_state_order :
-            assert (!ready_last_q[c][i][e] || egress_busy_q[e] ||
-                    pick_distance <= pointer_distance);
+            assert (!ready_last_q[c][i][e] || closed[e] || pick_distance <= pointer_distance);
             round_egress_state_potential :
             assert (!ready[c][i][e] || granted[c][i][e] || share_sum <= (COUNT_W + 3)'(PASS_BOUND));
           end
@@ -293,6 +297,8 @@ bind tg_arbiter tg_formal_rounds u_formal_rounds (
     .grant_any_q(grant_any_q),
     .grant_held_q(grant_held_q),
     .egress_busy_q(egress_busy_q),
+    .egress_ending_q(egress_ending_q),
+    .egress_next_q(egress_next_q),
     .stream_busy_q(stream_busy_q),
     .stream_rate_q(stream_rate_q),
     .ingress_rate_q(ingress_rate_q)

@@ -14,6 +14,7 @@ module tg_arb_accept
     input logic [NUM_XPORTS-1:0] req_uc_q[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] req_mc_q[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] egress_usable,
+    input logic [NUM_XPORTS-1:0] egress_next_usable,
     input logic [NUM_XPORTS-1:0] speed_map_q,
     input logic [NUM_XPORTS-1:0] uc_allow[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] mc_allow[NUM_XPORTS],
@@ -42,12 +43,19 @@ module tg_arb_accept
   logic [NUM_XPORTS-1:0] prefer_mc_q;
   logic [NUM_XPORTS-1:0] prefer_fast_q;
 
-  // Grants per ingress
+  // Grants per ingress. A next unicast copy is never taken at an egress that
+  // the ingress has reserved for a multicast copy, which could not be taken
+  // there until the egress is free. The pointer would pass the ingress and
+  // break the egress share of the round bound.
   always_comb begin
     for (int i = 0; i < NUM_XPORTS; i++) begin
       for (int e = 0; e < NUM_XPORTS; e++) begin
-        uc_candidate[i][e] = grant_q[e][i] && egress_usable[e] && req_uc_q[i][e] && uc_allow[i][e];
-        mc_granted[i][e]   = grant_q[e][i] && egress_usable[e] && req_mc_q[i][e];
+        logic next_ok;
+        next_ok = egress_next_usable[e] &&
+            !(reserve_valid_q[i] && reserve_mc_q[i] && reserve_map_q[i][e]);
+        uc_candidate[i][e] = grant_q[e][i] && (egress_usable[e] || next_ok) &&
+            req_uc_q[i][e] && uc_allow[i][e];
+        mc_granted[i][e] = grant_q[e][i] && egress_usable[e] && req_mc_q[i][e];
       end
       mc_granted[i] = mc_granted[i] & ~CPU_BIT;
     end

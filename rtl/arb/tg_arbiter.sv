@@ -6,7 +6,9 @@
 // The fast path decides in the cycle of its request on the stream kept for
 // the bypass, and wins any egress or ingress the accept stage wants in that
 // cycle. Releases only clear the busy registers, and grants, launches and
-// connections leave from registers.
+// connections leave from registers. A unicast copy that announces its end lets
+// the egress take one next unicast grant, held in a second connection that
+// replaces the first when the end beat leaves.
 module tg_arbiter
   import tg_pkg::*;
 (
@@ -49,6 +51,19 @@ module tg_arbiter
   logic [NUM_XPORTS-1:0] egress_accept;
   logic [NUM_XPORTS-1:0] grant_held_q;
   logic [CPU_HOLD_W-1:0] cpu_hold_q;
+
+  // Handover to the next source
+  logic [NUM_XPORTS-1:0] egress_ending;
+  logic [NUM_XPORTS-1:0] egress_ending_q;
+  logic [NUM_XPORTS-1:0] egress_next_q;
+  logic [NUM_XPORTS-1:0] egress_next_usable;
+  logic [NUM_XPORTS-1:0] egress_next_take;
+  logic [NUM_XPORTS-1:0] egress_switch;
+  logic [PORT_W-1:0] next_src_q[NUM_XPORTS];
+  logic [STREAM_W-1:0] next_stream_q[NUM_XPORTS];
+  logic [PORT_W-1:0] switch_src[NUM_XPORTS];
+  logic [STREAM_W-1:0] switch_stream[NUM_XPORTS];
+  logic [STREAMS-1:0] ingress_go[NUM_XPORTS];
 
   // Ingress state
   logic [STREAMS-1:0] stream_busy_q[NUM_XPORTS];
@@ -141,17 +156,29 @@ module tg_arbiter
     end
   end
 
-  // Release decode, which only clears busy egresses
+  // Release and ending decode, which only act on busy egresses
   always_comb begin
     for (int e = 0; e < NUM_XPORTS; e++) begin
       egress_release[e] = 1'b0;
+      egress_ending[e]  = 1'b0;
       for (int i = 0; i < NUM_XPORTS; i++) begin
         if (arb_xbar_conn[e].src_port == PORT_W'(i) && ibm_arb_release[i].valid &&
             ibm_arb_release[i].stream == arb_xbar_conn[e].stream) begin
           egress_release[e] = egress_busy_q[e];
         end
+        if (arb_xbar_conn[e].src_port == PORT_W'(i) && ibm_arb_release[i].ending &&
+            ibm_arb_release[i].ending_stream == arb_xbar_conn[e].stream) begin
+          egress_ending[e] = egress_busy_q[e];
+        end
       end
     end
+  end
+
+  // An ending egress takes one next unicast copy. The CPU egress never does,
+  // because its room check must see the previous frame whole.
+  always_comb begin
+    egress_next_usable = egress_enable_map & egress_busy_q & egress_ending_q & ~egress_next_q;
+    egress_next_usable[CPU_PORT] = 1'b0;
   end
 
   always_comb begin
@@ -217,6 +244,7 @@ module tg_arbiter
       .req_uc_q(req_uc_q),
       .req_mc_q(req_mc_q),
       .egress_usable(egress_usable),
+      .egress_next_usable(egress_next_usable),
       .speed_map_q(speed_map_q),
       .uc_allow(uc_allow),
       .mc_allow(mc_allow),
@@ -270,23 +298,60 @@ module tg_arbiter
     end
   end
 
-  // Egress state and connections. A connection outlives its release by one
-  // cycle, for the last beat still on its way into the crossbar.
+  // Next connection. A commit to a busy egress is always a next copy, and the
+  // release of the current copy hands the egress over, in its own cycle when
+  // the two meet.
+  always_comb begin
+    for (int e = 0; e < NUM_XPORTS; e++) begin
+      egress_next_take[e] = egress_commit[e] && egress_busy_q[e];
+      egress_switch[e] = egress_release[e] && (egress_next_q[e] || egress_next_take[e]);
+      switch_src[e] = egress_next_q[e] ? next_src_q[e] : egress_commit_src[e];
+      switch_stream[e] = egress_next_q[e] ? next_stream_q[e] : egress_commit_stream[e];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_XPORTS; i++) begin
+      ingress_go[i] = '0;
+      for (int e = 0; e < NUM_XPORTS; e++) begin
+        if (egress_switch[e] && switch_src[e] == PORT_W'(i)) begin
+          ingress_go[i][switch_stream[e]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Egress state and connections. The end beat of a copy enters the crossbar
+  // in the cycle of its release, and the next source sends from the cycle
+  // after, when its connection is in place, so no idle cycle lies between.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egress_busy_q <= '0;
-      grant_held_q  <= '0;
+      egress_ending_q <= '0;
+      egress_next_q <= '0;
+      grant_held_q <= '0;
       for (int e = 0; e < NUM_XPORTS; e++) begin
         arb_xbar_conn[e] <= '0;
+        next_src_q[e] <= '0;
+        next_stream_q[e] <= '0;
       end
     end else begin
-      egress_busy_q <= (egress_busy_q & ~egress_release) | egress_commit;
-      grant_held_q  <= grant_any_q;
+      egress_busy_q <= (egress_busy_q & ~(egress_release & ~egress_switch)) | egress_commit;
+      egress_ending_q <= (egress_ending_q | egress_ending) & egress_busy_q & ~egress_release;
+      egress_next_q <= (egress_next_q | egress_next_take) & ~egress_switch;
+      grant_held_q <= grant_any_q;
       for (int e = 0; e < NUM_XPORTS; e++) begin
         arb_xbar_conn[e].valid <= egress_busy_q[e] || egress_commit[e];
-        if (egress_commit[e]) begin
+        if (egress_switch[e]) begin
+          arb_xbar_conn[e].src_port <= switch_src[e];
+          arb_xbar_conn[e].stream   <= switch_stream[e];
+        end else if (egress_commit[e] && !egress_busy_q[e]) begin
           arb_xbar_conn[e].src_port <= egress_commit_src[e];
           arb_xbar_conn[e].stream   <= egress_commit_stream[e];
+        end
+        if (egress_next_take[e]) begin
+          next_src_q[e] <= egress_commit_src[e];
+          next_stream_q[e] <= egress_commit_stream[e];
         end
       end
     end
@@ -302,11 +367,15 @@ module tg_arbiter
     end
   end
 
-  // Streams and budget per ingress
+  // Streams and budget per ingress. A stream that gives its ending notice has
+  // issued its last read, so its rate comes back then and the ingress can be
+  // granted its next copy while this one still leaves.
   for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_ingress
     logic [STREAMS-1:0] stream_release;
+    logic [STREAMS-1:0] stream_ending;
     logic [STREAMS-1:0] stream_take;
     logic [ RATE_W-1:0] release_rate;
+    logic [ RATE_W-1:0] ending_rate;
     logic [ RATE_W-1:0] rate_base;
     logic [ RATE_W-1:0] rate_plus_slow;
     logic [ RATE_W-1:0] rate_plus_fast;
@@ -314,9 +383,13 @@ module tg_arbiter
 
     always_comb begin
       release_rate = '0;
+      ending_rate  = '0;
       for (int s = 0; s < STREAMS; s++) begin
         stream_release[s] = ibm_arb_release[i].valid &&
             (ibm_arb_release[i].stream == STREAM_W'(s)) && stream_busy_q[i][s];
+        stream_ending[s] = ibm_arb_release[i].ending &&
+            (ibm_arb_release[i].ending_stream == STREAM_W'(s)) && stream_busy_q[i][s] &&
+            !stream_release[s];
         if (s == int'(BYPASS_STREAM)) begin
           stream_take[s] = fast_grant[i];
         end else begin
@@ -325,12 +398,15 @@ module tg_arbiter
         if (stream_release[s]) begin
           release_rate = stream_rate_q[i][s];
         end
+        if (stream_ending[s]) begin
+          ending_rate = stream_rate_q[i][s];
+        end
       end
     end
 
     // The sums are formed ahead of the accept, which only selects one
     always_comb begin
-      rate_base = ingress_rate_q[i] - release_rate;
+      rate_base = ingress_rate_q[i] - release_rate - ending_rate;
       rate_plus_slow = rate_base + RATE_10G;
       rate_plus_fast = rate_base + RATE_25G;
       if (!accept_valid[i] || accept_cpu[i]) begin
@@ -368,6 +444,8 @@ module tg_arbiter
           stream_rate_q[i][s] <= '0;
         end else if (stream_take[s]) begin
           stream_rate_q[i][s] <= commit_rate;
+        end else if (stream_ending[s]) begin
+          stream_rate_q[i][s] <= '0;
         end
       end
     end
@@ -411,6 +489,7 @@ module tg_arbiter
           arb_ibm_chain[i].mc_map[e] <= open && !ibm_arb_req[i].uc_req[e] &&
               (!reserve_valid_q[i] || (reserved_here && reserve_mc_q[i]));
         end
+        arb_ibm_chain[i].go <= ingress_go[i];
       end
     end
   end
@@ -427,6 +506,7 @@ module tg_arbiter
         arb_ibm_grant[i].valid <= commit_valid[i];
         arb_ibm_grant[i].fast <= fast_grant[i];
         arb_ibm_grant[i].mc <= fast_grant[i] ? ibm_arb_fast_req[i].mc_class : accept_mc[i];
+        arb_ibm_grant[i].hold <= !fast_grant[i] && ((commit_map[i] & egress_busy_q) != '0);
         arb_ibm_grant[i].stream <= commit_stream[i];
         arb_ibm_grant[i].port_map <= commit_map[i];
         arb_egress_launch[i] <= fast_launch[i];

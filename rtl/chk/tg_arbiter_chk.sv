@@ -22,6 +22,10 @@ module tg_arbiter_chk
     input logic [NUM_XPORTS-1:0] speed_map_q,
     input logic [NUM_XPORTS-1:0] enable_map_q,
     input logic [NUM_XPORTS-1:0] egress_busy_q,
+    input logic [NUM_XPORTS-1:0] egress_ending_q,
+    input logic [NUM_XPORTS-1:0] egress_next_q,
+    input logic [PORT_W-1:0] next_src_q[NUM_XPORTS],
+    input logic [STREAM_W-1:0] next_stream_q[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] egress_commit,
     input logic [NUM_XPORTS-1:0] egress_accept,
     input logic [NUM_XPORTS-1:0] fast_taken,
@@ -87,6 +91,8 @@ module tg_arbiter_chk
   // Per-egress views
   logic [NUM_XPORTS-1:0] conn_orphan[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] conn_mismatch[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] next_orphan;
+  logic [NUM_XPORTS-1:0] next_released[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] commit_column[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] grant_column[NUM_XPORTS];
   logic [STREAMS-1:0] stream_stuck[NUM_XPORTS];
@@ -118,8 +124,14 @@ module tg_arbiter_chk
             !stream_busy_q[i][arb_xbar_conn[e].stream];
         conn_mismatch[e][i] = grant_column[e][i] &&
             !(arb_xbar_conn[e].valid && arb_xbar_conn[e].src_port == PORT_W'(i) &&
-              arb_xbar_conn[e].stream == arb_ibm_grant[i].stream);
+              arb_xbar_conn[e].stream == arb_ibm_grant[i].stream) &&
+            !(arb_ibm_grant[i].hold && egress_next_q[e] && next_src_q[e] == PORT_W'(i) &&
+              next_stream_q[e] == arb_ibm_grant[i].stream);
+        next_released[e][i] = egress_next_q[e] && next_src_q[e] == PORT_W'(i) &&
+            ibm_arb_release[i].valid && ibm_arb_release[i].stream == next_stream_q[e];
       end
+      next_orphan[e] = egress_next_q[e] && (int'(next_src_q[e]) >= NUM_XPORTS ||
+                                            !stream_busy_q[next_src_q[e]][next_stream_q[e]]);
     end
   end
 
@@ -171,6 +183,8 @@ module tg_arbiter_chk
           end else if (stream_take[i][s]) begin
             shadow_busy_q[i][s] <= 1'b1;
             shadow_rate_q[i][s] <= grant_rate[i];
+          end else if (ibm_arb_release[i].ending && ibm_arb_release[i].ending_stream == STREAM_W'(s)) begin
+            shadow_rate_q[i][s] <= '0;
           end
           if (stream_drop[i][s] || !(shadow_busy_q[i][s] || stream_take[i][s])) begin
             stream_age_q[i][s] <= '0;
@@ -333,7 +347,18 @@ module tg_arbiter_chk
   for (genvar e = 0; e < NUM_XPORTS; e++) begin : g_egress
     // Connection exclusive
     a_commit_free_egress :
-    assert property (@(posedge clk) disable iff (!rst_n) egress_commit[e] |-> !egress_busy_q[e]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egress_commit[e] |-> !egress_busy_q[e] || (egress_ending_q[e] && !egress_next_q[e]));
+    a_next_unicast :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egress_commit[e] && egress_busy_q[e] |-> egress_accept[e] && e != CPU_PORT);
+    a_next_has_stream :
+    assert property (@(posedge clk) disable iff (!rst_n) !next_orphan[e]);
+    a_next_held_until_go :
+    assert property (@(posedge clk) disable iff (!rst_n) next_released[e] == '0);
+    a_next_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egress_next_q[e] |-> egress_busy_q[e] && egress_ending_q[e]);
     a_commit_one_source :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(commit_column[e]));
     a_grant_one_source :
@@ -370,6 +395,10 @@ bind tg_arbiter tg_arbiter_chk u_arbiter_chk (
     .speed_map_q(speed_map_q),
     .enable_map_q(enable_map_q),
     .egress_busy_q(egress_busy_q),
+    .egress_ending_q(egress_ending_q),
+    .egress_next_q(egress_next_q),
+    .next_src_q(next_src_q),
+    .next_stream_q(next_stream_q),
     .egress_commit(egress_commit),
     .egress_accept(egress_accept),
     .fast_taken(fast_taken),

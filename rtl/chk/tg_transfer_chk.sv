@@ -76,14 +76,20 @@ module tg_transfer_chk
   end
 
   // Egress ownership
-  logic [NUM_XPORTS-1:0] owned_q;
-  logic [NUM_XPORTS-1:0] released;
-  logic [NUM_XPORTS-1:0] granted;
   logic [NUM_XPORTS-1:0] granted_twice;
+  logic [NUM_XPORTS-1:0] granted;
+  logic [NUM_XPORTS-1:0] grant_allowed;
   // The owner itself is checked only in the proofs
   // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_XPORTS-1:0] owned_q;
+  logic [NUM_XPORTS-1:0] released;
   logic [NUM_XPORTS-1:0][PORT_W-1:0] owner_q;
   logic [NUM_XPORTS-1:0][STREAM_W-1:0] owner_stream_q;
+  logic [NUM_XPORTS-1:0] ended_q;
+  logic [NUM_XPORTS-1:0] next_owned_q;
+  logic [NUM_XPORTS-1:0][PORT_W-1:0] next_owner_q;
+  logic [NUM_XPORTS-1:0][STREAM_W-1:0] next_owner_stream_q;
+  logic [NUM_XPORTS-1:0] grant_hold;
   logic [NUM_XPORTS-1:0][PORT_W-1:0] grant_port;
   logic [NUM_XPORTS-1:0][STREAM_W-1:0] grant_stream;
   // verilator lint_on UNUSEDSIGNAL
@@ -96,9 +102,15 @@ module tg_transfer_chk
       .owned_q(owned_q),
       .owner_q(owner_q),
       .owner_stream_q(owner_stream_q),
+      .ended_q(ended_q),
+      .next_owned_q(next_owned_q),
+      .next_owner_q(next_owner_q),
+      .next_owner_stream_q(next_owner_stream_q),
       .released(released),
       .granted(granted),
       .granted_twice(granted_twice),
+      .grant_hold(grant_hold),
+      .grant_allowed(grant_allowed),
       .grant_port(grant_port),
       .grant_stream(grant_stream)
   );
@@ -188,8 +200,7 @@ module tg_transfer_chk
     a_one_grant_per_egress :
     assert property (@(posedge clk) disable iff (!rst_n) !granted_twice[egress]);
     a_grant_free_egress :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        granted[egress] |-> !owned_q[egress] || released[egress]);
+    assert property (@(posedge clk) disable iff (!rst_n) granted[egress] |-> grant_allowed[egress]);
 
     // Whole frames
     a_header_starts_transfer :
