@@ -621,6 +621,64 @@ chained before the stream ends. With frames of up to 1,518 bytes and a 10G
 egress, up to 63 words of earlier copies can go ahead of a full-size one, and
 ``X`` grows from about 400 to about 660 cycles.
 
+Handover between sources
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Chaining only helps while one ingress has the egress to itself. When several
+ingresses share an egress, each copy used to cost its beats plus the release
+to grant path (two cycles in the arbiter) plus the next source's own grant to
+header path, about 13 cycles for a 64-byte copy against 8.66 at the line rate
+of a 25G egress. We now hand the egress over while the current copy is still
+ending, so the next source's header follows the current end beat with no idle
+cycle.
+
+A unicast read stream gives an ending notice (``ibm_arb_release.ending``) in
+the first cycle in which every word it has left to read has room in its
+prefetch FIFO (or it has read them all), has no chained frame in the prefetch
+FIFO and the arbiter's chain map has its egress closed. Its frame must be whole
+for the first test, because only then is its length known. The chain map is
+the same register the queues read, so a stream that gives the notice can no
+longer chain, and a stream that could still chain gives none.
+
+The notice does two things. The stream's read rate goes back to the ingress's
+budget at once, so the ingress can be granted its next copy, to any egress,
+while this one is still read. That is safe for the prefill rule because the
+words left (at most four) are read within a few cycles whatever the egress
+does, and the next stream of the ingress needs at least five cycles from the
+notice to its first read, so the two share the reader only before the next
+copy can have reached its prefill. The arbiter also marks the egress ending,
+and from the next cycle the accept stage may take one unicast grant for it
+while it is still busy. It never takes one for an ingress that holds a
+multicast reservation for that egress, because the reserved set needs a free
+egress and the pointer would pass the ingress. That
+grant goes into a second connection register per egress (``next_src_q``,
+``next_stream_q``) and reaches the ingress with ``hold`` set. The held stream
+reads its frame into its prefetch FIFO as usual but sends no beat, no release
+and no ending notice.
+
+The release of the current copy comes with its end beat, which enters the
+crossbar in that cycle. The arbiter then loads the next connection into the
+crossbar connection and raises the held stream's bit in ``arb_ibm_chain.go``,
+both registered, so in the next cycle the crossbar listens to the new source
+and the held stream sends its header. The crossbar keeps one connection per
+egress, and an egress never takes two sources in one cycle.
+
+For example, take 64-byte copies from ingresses 1 and 2 to egress 5. Copy A
+from ingress 1 gives its notice in cycle 10, with three words left to read.
+The standing grant of ingress 2 is accepted in cycle 11 and reaches it in
+cycle 12, and its header and first words are read from cycle 13. A's end beat
+leaves in cycle 15 with its release, the go reaches ingress 2 in cycle 16, and
+its header enters the crossbar in cycle 16, right behind A's end beat.
+
+What remains per copy is the copy's own beats, the read issue (one word a
+cycle, shared with the other streams of the ingress and losing a cycle to the
+writer's bank now and then) and the egress's own gap. Multicast copies, copies
+to the CPU egress and the fast path keep the old rule: they take only an
+egress that is not busy, and an egress with a next connection pending counts
+as busy at the pins. A held grant is a normal grant of the round, so the counts
+of the service bound are unchanged, and the exclusive-egress proof follows the
+next owner as well as the owner.
+
 Reservation
 ~~~~~~~~~~~
 
