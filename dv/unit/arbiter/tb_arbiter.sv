@@ -62,6 +62,16 @@ module tb_arbiter;
   int m_conn_last[N];
   int m_last_release[N];
 
+  // Handover: ending notices, next connections and held streams
+  bit m_stream_uc[N][STREAMS];
+  bit m_stream_noticed[N][STREAMS];
+  bit m_stream_held[N][STREAMS];
+  bit m_egress_ending[N];
+  bit m_egress_next[N];
+  int m_next_src[N];
+  int m_next_stream[N];
+  int handovers;
+
   // Queue heads of the buffer-manager stand-ins
   bit pend_uc[N][N];
   bit pend_mc[N][N];
@@ -77,6 +87,7 @@ module tb_arbiter;
   int p_fast;
   int p_enable_flip;
   int p_idle;
+  int p_ending;
   int len_min;
   int len_max;
   bit contention;
@@ -92,6 +103,9 @@ module tb_arbiter;
   bit h_stream_busy[HIST][N][STREAMS];
   int h_rate[HIST][N];
   bit h_egress_busy[HIST][N];
+  bit h_egress_ending[HIST][N];
+  bit h_egress_next[HIST][N];
+  logic [STREAMS-1:0] exp_go[HIST][N];
   bit h_enable[HIST][N];
   bit h_fast_map[HIST][N];
   bit h_uc[HIST][N][N];
@@ -214,7 +228,12 @@ module tb_arbiter;
         count++;
         if (h_fast_map[a][e]) speed_fast++;
         else speed_slow++;
-        if (h_egress_busy[a][e]) fail($sformatf("egress %0d granted to %0d while busy", e, i));
+        if (h_egress_busy[a][e] && !(g.hold && !g.mc && !g.fast && e != int'(CPU_PORT) &&
+                                     h_egress_ending[a][e] && !h_egress_next[a][e])) begin
+          fail($sformatf("egress %0d granted to %0d while busy", e, i));
+        end
+        if (g.hold != (!g.fast && h_egress_busy[a][e]))
+          fail($sformatf("grant of egress %0d to %0d has hold %0d", e, i, g.hold));
         if (!h_enable[a][e]) fail($sformatf("egress %0d granted while disabled", e));
       end
       if (g.fast) begin
@@ -268,14 +287,32 @@ module tb_arbiter;
           fail($sformatf("ingress %0d over its read budget", i));
       end
 
-      // Apply the grant
+      // Apply the grant. A held grant waits behind the copy still on its
+      // egress, unless that copy was released in the cycle of the decision.
       m_stream_busy[i][g.stream] = 1'b1;
       m_stream_rate[i][g.stream] = rate;
-      m_stream_end[i][g.stream]  = cyc + $urandom_range(len_max, len_min) - 1;
+      m_stream_end[i][g.stream] = cyc + $urandom_range(len_max, len_min) - 1;
+      m_stream_uc[i][g.stream] = !g.fast && !g.mc && !g.port_map[CPU_PORT];
+      m_stream_noticed[i][g.stream] = 1'b0;
+      m_stream_held[i][g.stream] = 1'b0;
       for (int e = 0; e < n_ports; e++) begin
         if (!g.port_map[e]) continue;
-        if (m_egress_busy[e]) fail($sformatf("egress %0d taken twice", e));
-        if (e != int'(CPU_PORT) && waiting_at_release[e] && m_last_release[e] >= 0) begin
+        if (g.hold && m_egress_busy[e]) begin
+          if (m_egress_next[e]) fail($sformatf("egress %0d takes a second next copy", e));
+          m_egress_next[e] = 1'b1;
+          m_next_src[e] = i;
+          m_next_stream[e] = g.stream;
+          m_stream_held[i][g.stream] = 1'b1;
+          handovers++;
+        end else begin
+          if (g.hold) begin
+            exp_go[cyc%HIST][i][g.stream] = 1'b1;
+            handovers++;
+          end
+          if (m_egress_busy[e]) fail($sformatf("egress %0d taken twice", e));
+        end
+        if (!m_egress_next[e] && e != int'(CPU_PORT) && waiting_at_release[e] &&
+            m_last_release[e] >= 0) begin
           int gap;
           gap = cyc - m_last_release[e] - 1;
           gap_count++;
@@ -283,9 +320,11 @@ module tb_arbiter;
           gap_hist[gap>3?3 : gap]++;
         end
         waiting_at_release[e] = 1'b0;
-        m_egress_busy[e] = 1'b1;
-        m_egress_src[e] = i;
-        m_egress_stream[e] = g.stream;
+        if (!m_stream_held[i][g.stream]) begin
+          m_egress_busy[e] = 1'b1;
+          m_egress_src[e] = i;
+          m_egress_stream[e] = g.stream;
+        end
         if (!g.fast) begin
           if (!g.mc) pend_uc[i][e] = 1'b0;
           else pend_mc[i][e] = 1'b0;
@@ -321,6 +360,15 @@ module tb_arbiter;
           fail($sformatf("launch %0d fields", e));
         end
       end
+    end
+
+    // Go of held streams
+    for (int i = 0; i < n_ports; i++) begin
+      if (arb_ibm_chain[i].go != exp_go[cyc%HIST][i]) begin
+        fail($sformatf("go of %0d is %b, expected %b", i, arb_ibm_chain[i].go, exp_go[cyc%HIST][i]
+             ));
+      end
+      exp_go[cyc%HIST][i] = '0;
     end
 
     // Connections
@@ -507,6 +555,7 @@ module tb_arbiter;
   task automatic drive();
     int c;
     int releasing[N];
+    int noticing [N];
     c = cyc % HIST;
 
     // New heads
@@ -583,12 +632,33 @@ module tb_arbiter;
     for (int i = 0; i < n_ports; i++) begin
       releasing[i] = -1;
       for (int s = STREAMS - 1; s >= 0; s--) begin
-        if (m_stream_busy[i][s] && m_stream_end[i][s] <= cyc) releasing[i] = s;
+        if (m_stream_busy[i][s] && !m_stream_held[i][s] && m_stream_end[i][s] <= cyc)
+          releasing[i] = s;
       end
       ibm_arb_release[i] = '0;
       if (releasing[i] >= 0) begin
         ibm_arb_release[i].valid  = 1'b1;
         ibm_arb_release[i].stream = STREAM_W'(releasing[i]);
+      end
+    end
+
+    // Ending notices: a unicast read stream that is sending gives one in its
+    // last cycles, one stream per ingress and cycle
+    for (int i = 0; i < n_ports; i++) begin
+      noticing[i] = -1;
+      if (p_ending == 0) continue;
+      for (int s = READ_STREAMS - 1; s >= 0; s--) begin
+        if (m_stream_busy[i][s] && m_stream_uc[i][s] && !m_stream_held[i][s] &&
+            !m_stream_noticed[i][s] && s != releasing[i] && m_stream_end[i][s] - cyc <= 3 &&
+            $urandom_range(
+                999, 0
+            ) < p_ending) begin
+          noticing[i] = s;
+        end
+      end
+      if (noticing[i] >= 0) begin
+        ibm_arb_release[i].ending = 1'b1;
+        ibm_arb_release[i].ending_stream = STREAM_W'(noticing[i]);
       end
     end
 
@@ -601,6 +671,8 @@ module tb_arbiter;
     h_room[c] = cpu_room_words;
     for (int e = 0; e < n_ports; e++) begin
       h_egress_busy[c][e] = m_egress_busy[e];
+      h_egress_ending[c][e] = m_egress_ending[e];
+      h_egress_next[c][e] = m_egress_next[e];
       h_enable[c][e] = seen_enable[e];
       h_fast_map[c][e] = seen_speed[e];
     end
@@ -635,10 +707,34 @@ module tb_arbiter;
       end
     end
 
-    // Releases take effect for the next cycle
+    // Notices and releases take effect for the next cycle. The release of a
+    // copy with a next one behind it hands the egress over, and the go comes
+    // with the new connection.
     for (int e = 0; e < n_ports; e++) begin
-      if (m_egress_busy[e] && releasing[m_egress_src[e]] == m_egress_stream[e]) begin
+      if (m_egress_busy[e] && noticing[m_egress_src[e]] == m_egress_stream[e]) begin
+        m_egress_ending[e] = 1'b1;
+      end
+    end
+    for (int i = 0; i < n_ports; i++) begin
+      if (noticing[i] >= 0) begin
+        m_stream_noticed[i][noticing[i]] = 1'b1;
+        m_stream_rate[i][noticing[i]] = 0;
+      end
+    end
+    for (int e = 0; e < n_ports; e++) begin
+      if (m_egress_busy[e] && releasing[m_egress_src[e]] == m_egress_stream[e] &&
+          m_egress_next[e]) begin
+        m_egress_src[e] = m_next_src[e];
+        m_egress_stream[e] = m_next_stream[e];
+        m_egress_next[e] = 1'b0;
+        m_egress_ending[e] = 1'b0;
+        m_stream_held[m_next_src[e]][m_next_stream[e]] = 1'b0;
+        exp_go[(cyc+1)%HIST][m_next_src[e]][m_next_stream[e]] = 1'b1;
+        if (m_stream_end[m_next_src[e]][m_next_stream[e]] < cyc + 3)
+          m_stream_end[m_next_src[e]][m_next_stream[e]] = cyc + 3;
+      end else if (m_egress_busy[e] && releasing[m_egress_src[e]] == m_egress_stream[e]) begin
         m_egress_busy[e] = 1'b0;
+        m_egress_ending[e] = 1'b0;
         m_conn_last[e] = cyc + 1;
         m_last_release[e] = cyc;
         waiting_at_release[e] = 1'b0;
@@ -701,7 +797,8 @@ module tb_arbiter;
     end else begin
       if (chain_expect_valid) begin
         for (int i = 0; i < n_ports; i++) begin
-          if (arb_ibm_chain[i] != chain_expect[i]) begin
+          if (arb_ibm_chain[i].uc_map != chain_expect[i].uc_map ||
+              arb_ibm_chain[i].mc_map != chain_expect[i].mc_map) begin
             fail($sformatf(
                  "chain map of %0d is %h, expected %h", i, arb_ibm_chain[i], chain_expect[i]));
           end
@@ -743,6 +840,7 @@ module tb_arbiter;
     p_fast = 0;
     p_enable_flip = 0;
     p_idle = 100;
+    p_ending = 0;
     len_min = 5;
     len_max = 20;
     contention = 1'b0;
@@ -853,6 +951,15 @@ module tb_arbiter;
       m_egress_busy[i] = 1'b0;
       m_egress_src[i] = 0;
       m_egress_stream[i] = 0;
+      m_egress_ending[i] = 1'b0;
+      m_egress_next[i] = 1'b0;
+      m_next_src[i] = 0;
+      m_next_stream[i] = 0;
+      for (int s = 0; s < STREAMS; s++) begin
+        m_stream_uc[i][s] = 1'b0;
+        m_stream_noticed[i][s] = 1'b0;
+        m_stream_held[i][s] = 1'b0;
+      end
       m_conn_last[i] = -1;
       idle_block[i] = 1'b0;
       m_last_release[i] = -1;
@@ -881,10 +988,12 @@ module tb_arbiter;
         pair_grants[i][e] = 0;
       end
     end
+    handovers = 0;
     for (int k = 0; k < HIST; k++) begin
       for (int e = 0; e < n_ports; e++) begin
         exp_taken[k][e] = 1'b0;
         exp_fast_valid[k][e] = 1'b0;
+        exp_go[k][e] = '0;
       end
     end
     model_on = 1'b0;
@@ -951,6 +1060,26 @@ module tb_arbiter;
     end
     if (missing != 0) fail($sformatf("%0d ingress and egress pairs never granted", missing));
     end_test("full_contention");
+  endtask
+
+  // Every ingress asks for every egress, and unicast copies give their ending
+  // notice in their last cycles, so egresses go to their next source while
+  // busy. The model checks each held grant, the go at the release and the
+  // connection after it.
+  task automatic test_handover();
+    begin_test("handover");
+    quiet_settings();
+    set_speeds(2);
+    contention = 1'b1;
+    random_on = 1'b1;
+    p_ending = 700;
+    len_min = 5;
+    len_max = 12;
+    handovers = 0;
+    run_cycles(6000);
+    $display("handover: %0d grants made behind an ending copy", handovers);
+    if (handovers < 500) fail($sformatf("only %0d handovers", handovers));
+    end_test("handover");
   endtask
 
   // Random heads of both classes, CPU heads, fast requests and enables
@@ -1496,6 +1625,7 @@ module tb_arbiter;
     test_cpu_room();
     test_regrant_gap();
     test_full_contention();
+    test_handover();
     test_random();
     test_multicast_normal();
     test_reserve_stream();
