@@ -48,6 +48,9 @@ PROPERTIES = (
     ("reach_quiet", SWITCH, "an ingress goes quiet after using pages", "reach"),
     ("reach_passes", ARBITER,
      "a ready reservation's egress goes to other ingresses three times (arbiter alone)", "reach"),
+    ("reach_handover", ARBITER,
+     "an egress granted behind an ending copy is handed over at its release (arbiter alone)",
+     "reach"),
 )
 
 

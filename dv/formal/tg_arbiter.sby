@@ -8,6 +8,7 @@ exclusive
 round
 round_egress
 reach_passes
+reach_handover
 
 [options]
 exclusive: mode prove
@@ -17,6 +18,8 @@ round_egress: mode prove
 round_egress: depth 4
 reach_passes: mode bmc
 reach_passes: depth 30
+reach_handover: mode bmc
+reach_handover: depth 16
 multiclock off
 
 [engines]
@@ -24,6 +27,7 @@ exclusive: abc pdr
 round: smtbmc yices
 round_egress: smtbmc yices
 reach_passes: abc bmc3
+reach_handover: abc bmc3
 
 [script]
 read_slang -f dv/formal/tg_formal_arb.f --top tg_formal_arb_top
@@ -33,6 +37,7 @@ exclusive: chformal -assert -remove t:$check c:*.exclusive_* %d
 round: chformal -assert -remove t:$check c:*.round_bound c:*.round_state_* %u %d
 round_egress: chformal -assert -remove t:$check c:*.round_egress_bound c:*.round_egress_state_* c:*.round_state_watch_map c:*.exclusive_state_* %u %u %u %d
 reach_passes: chformal -assert -remove t:$check c:*.reach_egress_passes %d
+reach_handover: chformal -assert -remove t:$check c:*.reach_handover %d
 opt_clean
 
 [files]

@@ -78,6 +78,7 @@ module tg_formal_exclusive
     always_comb begin
       if (rst_n) begin
         exclusive_one_grant : assert (!granted_twice[egress]);
+        reach_handover : assert (!(released[egress] && next_owned_q[egress]));
         exclusive_free_egress : assert (!granted[egress] || grant_allowed[egress]);
 
         // Strengthening
