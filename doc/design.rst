@@ -650,11 +650,10 @@ copy can have reached its prefill. The arbiter also marks the egress ending,
 and from the next cycle the accept stage may take one unicast grant for it
 while it is still busy. It never takes one for an ingress that holds a
 multicast reservation for that egress, because the reserved set needs a free
-egress and the pointer would pass the ingress. That
-grant goes into a second connection register per egress (``next_src_q``,
-``next_stream_q``) and reaches the ingress with ``hold`` set. The held stream
-reads its frame into its prefetch FIFO as usual but sends no beat, no release
-and no ending notice.
+egress and the pointer would pass the ingress. The grant goes into a second
+connection register per egress (``next_src_q``, ``next_stream_q``) and reaches
+the ingress with ``hold`` set. The held stream reads its frame into its
+prefetch FIFO as usual but sends no beat, no release and no ending notice.
 
 The release of the current copy comes with its end beat, which enters the
 crossbar in that cycle. The arbiter then loads the next connection into the
@@ -677,7 +676,16 @@ to the CPU egress and the fast path keep the old rule: they take only an
 egress that is not busy, and an egress with a next connection pending counts
 as busy at the pins. A held grant is a normal grant of the round, so the counts
 of the service bound are unchanged, and the exclusive-egress proof follows the
-next owner as well as the owner.
+next owner as well as the owner. The time from a held grant to its release
+also covers the wait for the copy ahead, which has at most four words left to
+read when the grant is made. The cycle formula of the service bound has not
+been worked out again for that wait.
+
+With the handover, uniform random unicast of 64-byte frames at 90% load on 8
+ports delivers every frame of 2,500 per port (case
+``uniform_random_sustained``), where the egresses used to reach only about
+two thirds of the line rate and about a quarter of the frames were dropped at
+admission.
 
 Reservation
 ~~~~~~~~~~~
