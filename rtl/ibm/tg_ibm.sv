@@ -310,6 +310,8 @@ module tg_ibm
       .stream_chain(stream_chain),
       .egress_fast_map(egress_fast_map),
       .ingress_fast((PORT < NUM_PORTS) && egress_fast_map[PORT]),
+      .arb_ibm_grant(arb_ibm_grant),
+      .arb_ibm_chain(arb_ibm_chain),
       .page_link(page_link),
       .frame_state(frame_state),
       .info_read(info_read),
