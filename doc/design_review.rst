@@ -30,6 +30,10 @@ Ethernet at 25G, the lane-8 start of stored messages over UDP, the mended
 latency budget and the interface's transmit settings boundary, which read only
 the requirements, the interface specification, the design notes and the
 README, and none of them is fixed.
+Rows 49 to 53 come from a review of the handover between sources and the early
+return of an ending stream's read rate, which read only the requirements, the
+interface specification, the design notes and the README, and none of them is
+fixed.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -694,6 +698,93 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - Not fixed. Both cases must be run on the current design and the
        README and row 20 brought to the one result.
      - top-level cases ``ptp_sync_rate`` and ``gap_ready_ptp``
+   * - 49
+     - A notified stream can still chain, because the chain map is closed
+       only in the cycle of the notice. Ingress 1 reads 64-byte copy A to
+       egress 5 and its VOQ to egress 5 holds A2 behind it. Ingress 2's only
+       copy F for egress 5 closes the chain map, so A gives its notice in
+       cycle 10, and F's held grant is accepted in 11 and pops F in 12. From
+       then on no other ingress requests egress 5, so the chain map reopens
+       in cycle 14, two stages after the request fell, while A's end beat is
+       still due in 15. A has issued its last read and read fewer than 64
+       words, so A2 is chained onto A's stream. Ingress 1 can have spent A's
+       returned rate on a 25G copy to another egress from cycle 13, so two
+       25G streams run at a 25G ingress and the read rates of the prefill
+       table no longer hold for either. F and ingress 2's held stream and budget wait behind the whole
+       of A2, which may be a cut-through frame of any length still arriving,
+       and when A2 ends the stream may give a second notice and return the
+       same rate twice.
+     - high
+     - Not fixed. A stream that has given its notice must take no chained
+       copy until its release, or the chain map must stay closed for an
+       egress that is ending or has a next connection pending.
+     - not covered yet
+   * - 50
+     - The documents give no outcome for a stop of either port while a grant
+       is held. Egress 5 runs at 10G and copy A comes from a 25G ingress
+       with two other 10G streams and a full bypass. A gives its notice in
+       cycle ``t`` with four beats left, which at its share of about 0.105
+       words a cycle take about 38 cycles to cross. The held grant for F,
+       a stored frame of ingress 2 queued long before, is accepted in
+       ``t + 1``. Port 5 is disabled in ``t + 5`` and enabled again in
+       ``t + 20``. A's last beats are discarded, because the egress discards
+       until the next frame begins. A's release in about ``t + 38`` loads
+       the next connection and raises the go, so F's header is a new frame
+       and F leaves whole after the restart. The interface says that a copy
+       queued before the restart is dropped at its queue head, or, when its
+       transfer was already granted at the stop, discarded at the egress,
+       and ``PORT_STATUS.busy`` has already read 0 because a granted
+       transfer does not hold it. A soft reset of ingress 2 between the held
+       grant and the go has no stated outcome either.
+     - medium
+     - Not fixed. A stop of either port must cancel a next connection
+       (its copy dropped and counted as ``CNT_DROP_DISABLED``), or the
+       interface must count a held grant as a transfer in progress that the
+       egress discards also after a restart.
+     - not covered yet
+   * - 51
+     - The interface gives ``X`` as 1,511 cycles and the 32-port bound as
+       8,453,632 cycles, but a held grant waits for the copy ahead before
+       its own first beat. With the copy ahead at the slowest guaranteed
+       share (25G ingress to 10G egress, about 0.105 words a cycle) and four
+       beats left, the wait is about 38 cycles, and the held stream then
+       still has its 63 + 96 words to send at the same share, so ``X`` is
+       about 1,550 cycles. The bound becomes about 8,538,000 cycles in the
+       32-port build, 283,700 in the 8-port build and 78,100 in the 4-port
+       build. The design notes say that the formula was not worked out
+       again, but the interface states the old figures as the bound.
+     - low
+     - Not fixed. ``X`` in the interface must include the wait of a held
+       grant, and the figures must be worked out from it.
+     - not covered yet (the bound checker asserts the counts of rounds and
+       grants, not the cycles)
+   * - 52
+     - The two sections disagree on when a stream releases. The chained
+       reads section says that a stream releases when its last word is read,
+       and the handover section says that the release comes with the end
+       beat as it enters the crossbar. Up to four words can sit in the
+       prefetch FIFO after the last read while they wait for room at a full
+       10G egress FIFO, about four cycles a word. If the arbiter loaded the
+       next connection on the last read, the crossbar would take only the
+       next stream's beats from then on and the current copy would lose its
+       end. The example (last read by cycle 13, release in 15) follows the
+       handover section.
+     - low
+     - Not fixed. The chained reads section must give the release with the
+       end beat, and ``X`` must be argued for that cycle (the wire still
+       sets it when the stream is faster than the egress).
+     - not covered yet
+   * - 53
+     - The README's results give ``uniform_random_sustained`` as 20,000 of
+       20,000 frames delivered, while its known issues still list the same
+       case at 76.3% with the 13-cycle spacing between sources that the
+       handover removes. Its results row also says that the figure comes
+       from the case run alone and not from the CI run, so which result
+       ``make test`` gives is not stated.
+     - low
+     - Not fixed. The README must give one result for the case, from the
+       run that ``make test`` makes, and drop the known issue if it passes.
+     - top-level case ``uniform_random_sustained``
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
@@ -774,3 +865,32 @@ short PTP message cycle by cycle, because the documents do not say how many
 words the framer holds besides its output register, and it did not review the
 design of the transmit settings boundary, which is not in the design notes
 yet, only the interface's rule (row 46).
+
+The review of the handover recomputed, and found to hold, the counts of the
+service bound with held grants (a held grant moves its egress pointer like any
+accepted grant, and an ingress with a multicast reservation for the egress is
+never given one, so 64 rounds and 33 grants in the 32-port build and 8 and 5 in
+the 4-port build), the bound in cycles with ``X`` = 1,511 (8,453,632, 277,504
+and 76,192 cycles) and ``X`` itself (159 words at 0.105 words a cycle, with a
+10G egress draining 0.242), the spacing of 8.66 cycles for 64-byte frames at
+25G, and the example's cycles (notice in 10, held accept in 11, first read in
+13, release with the end beat in 15, go and the next header in 16, with one
+connection per egress in every cycle). The prefill values (80, 68, 50 and 14
+words at MTU 1,518 and 441, 369, 261 and 45 at 9,216) follow from ``k`` as
+given. With the rate returned at the notice, the next stream of the same
+ingress reads no earlier than five cycles later, after the four words left
+have been read. On the crossbar input the round-robin lets the ending stream
+send at most one beat for each beat of the next stream, so its last four beats
+have crossed before the next copy holds the nine or more words that any
+prefill below the frame's length needs. The fast path never meets a next
+connection, because one exists only before the current end beat enters the
+crossbar, so the current copy's /T/ has not left by ``D - 2`` and the egress is
+busy under the interface's rule as well. Order per ingress, egress and class
+held in the cases worked (a held copy from the ingress of the ending copy, and
+a flooded unicast-class copy behind a held unicast copy, which needs a free
+egress). The ending copy's frame is whole at its notice, so its verdict is
+known, and a held cut-through copy whose frame ends bad before its go has not
+sent /S/, so it leaves stomped or is dropped, as the interface allows. This
+review did not work through a speed ``COMMIT`` between the notice and the
+release beyond noting that it falls in the uncovered window of rows 39 and 40,
+the CPU ingress's own streams, or the proofs and tests, which it did not read.
