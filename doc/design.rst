@@ -669,8 +669,10 @@ the first cycle in which every word it has left to read has room in its
 prefetch FIFO (or it has read them all), has no chained frame in the prefetch
 FIFO and the arbiter's chain map has its egress closed. Its frame must be whole
 for the first test, because only then is its length known. The chain map is
-the same register the queues read, so a stream that gives the notice can no
-longer chain, and a stream that could still chain gives none.
+the same register the queues read, so a stream that could still chain gives
+no notice. Once it has given one, the reader offers it no chain until it starts
+again, even when the chain map opens later, so the rate it returned is never
+spent twice.
 
 The notice does two things. The stream's read rate goes back to the ingress's
 budget at once, so the ingress can be granted its next copy, to any egress,

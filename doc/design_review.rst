@@ -715,9 +715,11 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        and when A2 ends the stream may give a second notice and return the
        same rate twice.
      - high
-     - Not fixed. A stream that has given its notice must take no chained
-       copy until its release, or the chain map must stay closed for an
-       egress that is ending or has a next connection pending.
+     - Does not hold against the design. The reader offers a chain only for
+       a stream that has not given its notice (the notice flag is cleared
+       only when the stream starts again), so A2 waits for its own grant.
+       This was read in the reader, not shown by a case, and the design
+       notes now say it in their section on the handover.
      - not covered yet
    * - 50
      - The documents give no outcome for a stop of either port while a grant
