@@ -1,7 +1,7 @@
 // Start-of-frame stamp, the time of the /S/ cycle plus the lane offset and the
 // port's RX compensation, for both the time of day and the free-running time.
 // The offsets and their wrap variants are registered from the settings, so
-// the stamp itself is a 16-bit add, carry-selected 32-bit adds and muxes.
+// each stamp is a 16-bit add, carry-selected 32-bit adds and muxes.
 module tg_rx_sof_stamp
   import tg_pkg::*;
 (
@@ -70,51 +70,59 @@ module tg_rx_sof_stamp
     end
   end
 
-  // Time of day
-  tg_stamp_offset_t offset;
-  logic [STAMP_FRAC_W:0] frac_sum;
-  logic signed [SUM_W-1:0] ns_plain;
-  logic signed [SUM_W-1:0] ns_carry;
-  logic signed [SUM_W-1:0] ns_wrap;
-  logic signed [SUM_W-1:0] ns_carry_wrap;
-  // Only the low 32 bits of the sum without wrap are ever used
-  // verilator lint_off UNUSEDSIGNAL
-  logic signed [SUM_W-1:0] ns_sum;
-  // verilator lint_on UNUSEDSIGNAL
-  logic signed [SUM_W-1:0] ns_sum_wrap;
-  logic second_carry;
-  logic [31:0] sec_low;
-  logic [31:0] sec_low_next;
-  tg_hdr_t stamp;
+  // Stamp of one lane offset
+  //
+  // The lane of /S/ comes straight from the port pins late in the cycle, so we
+  // build the stamps of both offsets from the time alone and let the lane pick
+  // one at the end, which keeps the adders off the path from the pins.
+  function automatic tg_hdr_t stamp_at(tg_stamp_offset_t offset, logic [31:0] sec_low,
+                                       logic [NS_W-1:0] ns, logic [STAMP_FRAC_W-1:0] frac,
+                                       logic [FR_W-1:0] fr);
+    tg_hdr_t stamp;
+    logic [STAMP_FRAC_W:0] frac_sum;
+    logic signed [SUM_W-1:0] ns_plain;
+    logic signed [SUM_W-1:0] ns_carry;
+    logic signed [SUM_W-1:0] ns_wrap;
+    logic signed [SUM_W-1:0] ns_carry_wrap;
+    // Only the low 32 bits of the sum without wrap are ever used
+    // verilator lint_off UNUSEDSIGNAL
+    logic signed [SUM_W-1:0] ns_sum;
+    // verilator lint_on UNUSEDSIGNAL
+    logic signed [SUM_W-1:0] ns_sum_wrap;
+    logic second_carry;
+    logic [32:0] fr_low_sum;
+    logic [FR_W-33:0] fr_high;
+    logic [FR_W-33:0] fr_high_carry;
 
-  assign offset = stamp_lane8 ? offset_lane8_q : offset_lane0_q;
-  assign frac_sum = {1'b0, time_frac} + {1'b0, offset.frac};
-  assign ns_plain = SUM_W'(time_ns) + offset.ns;
-  assign ns_carry = SUM_W'(time_ns) + offset.ns_carry;
-  assign ns_wrap = SUM_W'(time_ns) + offset.ns_wrap;
-  assign ns_carry_wrap = SUM_W'(time_ns) + offset.ns_carry_wrap;
-  assign ns_sum = frac_sum[STAMP_FRAC_W] ? ns_carry : ns_plain;
-  assign ns_sum_wrap = frac_sum[STAMP_FRAC_W] ? ns_carry_wrap : ns_wrap;
-  assign second_carry = (ns_sum_wrap >= 0);
-  assign sec_low = time_sec_low;
-  assign sec_low_next = sec_low + 32'd1;
+    // Time of day
+    frac_sum = {1'b0, frac} + {1'b0, offset.frac};
+    ns_plain = SUM_W'(ns) + offset.ns;
+    ns_carry = SUM_W'(ns) + offset.ns_carry;
+    ns_wrap = SUM_W'(ns) + offset.ns_wrap;
+    ns_carry_wrap = SUM_W'(ns) + offset.ns_carry_wrap;
+    ns_sum = frac_sum[STAMP_FRAC_W] ? ns_carry : ns_plain;
+    ns_sum_wrap = frac_sum[STAMP_FRAC_W] ? ns_carry_wrap : ns_wrap;
+    second_carry = (ns_sum_wrap >= 0);
 
-  // Free-running time, upper 16 bits carry-selected
-  logic [32:0] fr_low_sum;
-  logic [FR_W-33:0] fr_high;
-  logic [FR_W-33:0] fr_high_carry;
+    // Free-running time, upper 16 bits carry-selected
+    fr_low_sum = {1'b0, fr[31:0]} + {1'b0, offset.fr[31:0]};
+    fr_high = fr[FR_W-1:32] + (FR_W - 32)'(offset.fr[32]);
+    fr_high_carry = fr[FR_W-1:32] + (FR_W - 32)'(offset.fr[32]) + (FR_W - 32)'(1);
 
-  assign fr_low_sum = {1'b0, time_fr[31:0]} + {1'b0, offset.fr[31:0]};
-  assign fr_high = time_fr[FR_W-1:32] + (FR_W - 32)'(offset.fr[32]);
-  assign fr_high_carry = time_fr[FR_W-1:32] + (FR_W - 32)'(offset.fr[32]) + (FR_W - 32)'(1);
-
-  always_comb begin
-    stamp.tod_sec  = second_carry ? sec_low_next : sec_low;
-    stamp.tod_ns   = second_carry ? NS_W'(ns_sum_wrap) : NS_W'(ns_sum);
+    stamp.tod_sec = second_carry ? sec_low + 32'd1 : sec_low;
+    stamp.tod_ns = second_carry ? NS_W'(ns_sum_wrap) : NS_W'(ns_sum);
     stamp.tod_frac = frac_sum[STAMP_FRAC_W-1:0];
     stamp.fr_stamp = {fr_low_sum[32] ? fr_high_carry : fr_high, fr_low_sum[31:0]};
-  end
+    return stamp;
+  endfunction
 
-  assign stamp_hdr_data = stamp;
+  // Both stamps are kept whole, because synthesis otherwise shares one set of
+  // adders behind a choice of offsets and puts them back on the pin path.
+  (* keep *)tg_hdr_t lane0_stamp;
+  (* keep *)tg_hdr_t lane8_stamp;
+
+  assign lane0_stamp = stamp_at(offset_lane0_q, time_sec_low, time_ns, time_frac, time_fr);
+  assign lane8_stamp = stamp_at(offset_lane8_q, time_sec_low, time_ns, time_frac, time_fr);
+  assign stamp_hdr_data = stamp_lane8 ? lane8_stamp : lane0_stamp;
 
 endmodule
