@@ -136,7 +136,10 @@ CRC-32 over 16 bytes a cycle with any end position. Runts, frames over the MTU
 beat, which may trail the previous beat by up to two cycles so that the CRC
 can be pipelined. No other beat waits for it. The SOF stamp is the time of the
 /S/ cycle, plus eight byte times when /S/ is in lane 8, plus the port's receive
-compensation.
+compensation. We form the stamps for both start lanes in every cycle from the
+time and the registered offsets, and the decoded lane only picks one of them,
+because the lane of /S/ is known late in the cycle and the stamp adders would
+otherwise sit on the path from the receive pins.
 
 Parser and table copies
 ~~~~~~~~~~~~~~~~~~~~~~~
