@@ -20,6 +20,9 @@ module tg_rx_mac_chk
     // verilator lint_on UNUSEDSIGNAL
     input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input logic [1:0] queue_write,
+    input logic queue_patch,
+    input logic [$clog2(QUEUE_DEPTH)-1:0] queue_patch_index,
+    input logic [QUEUE_DEPTH-1:0] queue_pending,
     input logic crc_op_valid,
     input logic crc_op_last,
     input logic [NBYTES_W-1:0] crc_op_nbytes,
@@ -90,6 +93,11 @@ module tg_rx_mac_chk
   a_queue_write_order :
   assert property (@(posedge clk) disable iff (!rst_n) queue_write[1] |-> queue_write[0]);
 
+  // A verdict lands on a held eop beat, never on a free slot that the queue loads
+  a_queue_patch_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_patch |-> queue_pending[queue_patch_index]);
+
   // Frame settings FIFO
   a_frame_cfg_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -128,6 +136,9 @@ bind tg_rx_mac tg_rx_mac_chk #(
     .rx_stat_evt(rx_stat_evt),
     .queue_count(queue_count),
     .queue_write(dec_queue_write),
+    .queue_patch(fcs_patch_valid),
+    .queue_patch_index(fcs_patch_index),
+    .queue_pending(u_out_queue.pending_q),
     .crc_op_valid(u_fcs_check.op_valid_q),
     .crc_op_last(u_fcs_check.op_last_q),
     .crc_op_nbytes(u_fcs_check.op_nbytes_q),

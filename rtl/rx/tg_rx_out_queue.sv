@@ -46,6 +46,18 @@ module tg_rx_out_queue
   assign write_count = {1'b0, queue_write[0]} + {1'b0, queue_write[1]};
   assign read = (count_q != '0) && !pending_q[read_q];
 
+  // Free slots are loaded every cycle
+  //
+  // The write strobes come late from the port pins, and fanning them out to
+  // every entry bit was the longest receive path. The two slots past the tail
+  // are free whenever the count allows, so we load them from the count alone
+  // and let the strobes move only the pointers, the count and the flags.
+  logic free_first;
+  logic free_second;
+
+  assign free_first  = (count_q < COUNT_W'(DEPTH));
+  assign free_second = (count_q < COUNT_W'(DEPTH - 1));
+
   // Entries are reset too, so the output is known while it is not valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,11 +66,11 @@ module tg_rx_out_queue
         cycle_q[entry] <= '0;
       end
     end else begin
-      if (queue_write[0]) begin
+      if (free_first) begin
         beat_q[write_q]  <= queue_wbeat[0];
         cycle_q[write_q] <= queue_wcycle;
       end
-      if (queue_write[1]) begin
+      if (free_second) begin
         beat_q[write_next]  <= queue_wbeat[1];
         cycle_q[write_next] <= queue_wcycle;
       end
