@@ -132,29 +132,39 @@ module tg_rx_decode
   logic remaining_near;
   logic taken_to_half;
 
-  // The MTU cut compares only the low bits of the remaining count with the
-  // word's bytes, once the high bits, straight from their register, are zero
+  // The MTU cut and the code errors are tested on lane masks, so the end lane
+  // reaches them without the priority encoder and a compare. The masks of the
+  // cut come from the remaining count alone, straight from its register.
+  logic remaining_short;
+  logic [LANES-1:0] lane_below_cut;
+  logic [LANES-1:0] lane_to_cut;
+  logic [LANES-1:0] lane_from_end;
+  logic [LANES-1:0] lane_first_end;
+  logic error_taken;
+
   assign word_in = pcs_rx_valid && !rx_block;
   assign frame_active = (state_q == RX_FRAME);
   assign bytes_in = end_pos;
   assign remaining_near = (remaining_q[LEN_W-1:POS_W] == '0);
-  assign over = remaining_near && (bytes_in > remaining_q[POS_W-1:0]);
-  assign bytes_taken = over ? remaining_q[POS_W-1:0] : bytes_in;
-  assign taken_to_half = over ? (remaining_q[POS_W-1:0] <= POS_W'(HALF_LANES)) : end_to_half;
-  assign frame_end = end_any || over;
-  // Only characters up to the MTU cut count as code errors
-  logic error_taken;
+  assign remaining_short = remaining_near && (remaining_q[POS_W-1:0] < POS_W'(LANES));
 
   always_comb begin
-    error_taken = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (lane_error[lane] && (POS_W'(lane) < bytes_taken)) begin
-        error_taken = 1'b1;
-      end
+      lane_below_cut[lane] = (POS_W'(lane) < remaining_q[POS_W-1:0]);
+      lane_to_cut[lane] = (POS_W'(lane) <= remaining_q[POS_W-1:0]);
+      lane_from_end[lane] = |(lane_end & LANES'((32'd1 << (lane + 1)) - 32'd1));
     end
   end
 
-  assign end_code   = error_taken || (!over && end_any && !lane_term[end_pos[LANE_W-1:0]]);
+  assign lane_first_end = lane_end & ~{lane_from_end[LANES-2:0], 1'b0};
+  assign over = remaining_short && !(|(lane_end & lane_to_cut));
+  assign bytes_taken = over ? remaining_q[POS_W-1:0] : bytes_in;
+  assign taken_to_half = over ? (remaining_q[POS_W-1:0] <= POS_W'(HALF_LANES)) : end_to_half;
+  assign frame_end = end_any || over;
+
+  // Only characters before the end and the MTU cut count as code errors
+  assign error_taken = |(lane_error & ~lane_from_end & (remaining_short ? lane_below_cut : '1));
+  assign end_code = error_taken || (!over && |(lane_first_end & ~lane_term));
   assign count_next = count_q + LEN_W'(bytes_taken);
 
   // Start of a new frame
