@@ -139,7 +139,10 @@ can be pipelined. No other beat waits for it. The SOF stamp is the time of the
 compensation. We form the stamps for both start lanes in every cycle from the
 time and the registered offsets, and the decoded lane only picks one of them,
 because the lane of /S/ is known late in the cycle and the stamp adders would
-otherwise sit on the path from the receive pins.
+otherwise sit on the path from the receive pins. For the same reason the
+output queue loads its two free slots past the tail in every cycle, enabled by
+its count alone, and the late write strobes of the decode move only its
+pointers, count and flags.
 
 Parser and table copies
 ~~~~~~~~~~~~~~~~~~~~~~~
