@@ -1,39 +1,39 @@
 Tugtupite-LLS design review
 ===========================
 
-Rows 38 to 44 come from a review of the chained reads of one queue and of the
-reservation's ready flag and reserved multicast set, worked through from the
-requirements, the interface specification and the design notes alone.
 Before design work the architecture was worked through case by case, looking
 for operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets were recomputed. Each row below is a case in
-which the plan as first written failed, with the fix now in the design. Rows 1
-to 11 were found on the plan before design work. Rows 12 to 17 are further
-cases, and row 16 replaces the fix of row 8. Rows 18 to 30 come from a review
-of the one-step correction at 25G and of the launch rule it changed, worked
-through from the specification and the design notes alone. Rows 26, 28 and 29
-are not fixed in the design yet, and each is also in the README's known
-issues.
-Rows 31 to 34 come from a review of the retimed egress, in which the editor's
-output register takes the place of the crossbar's second register at a line
-port, worked through from the specification, the interface specification and
-the design notes alone. Row 31 stands as a
-written departure, and rows 31 to 34 are in the README's known issues.
-Rows 35 and 36 were open faults of the lookup, now fixed, and their fixes have
-not had a review of their own. Row 37 was an open fault of the buffer manager,
-now fixed, and its fix has not had a review of its own either. Rows 38 and
-41 did not hold against the design, rows 42 and 44 are fixed in the
-documents, and of rows 39, 40 and 43 only row 43 is in the README's known
-issues.
-Rows 45 to 48 come from a review of the lane-0 start of PTP messages over
-Ethernet at 25G, the lane-8 start of stored messages over UDP, the mended
-latency budget and the interface's transmit settings boundary, which read only
-the requirements, the interface specification, the design notes and the
-README, and none of them is fixed.
-Rows 49 to 53 come from a review of the handover between sources and the early
-return of an ending stream's read rate, which read only the requirements, the
-interface specification, the design notes and the README, and none of them is
-fixed.
+which the plan as first written failed, with the fix now in the design or the
+reason for none. Rows 1 to 11 were found on the plan before design work. Rows
+12 to 17 are further cases, and row 16 replaces the fix of row 8. Rows 18 to
+30 come from a review of the one-step correction at 25G and of the launch rule
+it changed, worked through from the specification and the design notes alone.
+Rows 26 and 28 are not fixed in the design yet, and each is also in the
+README's known issues.
+
+Each later review read only the requirements, the interface specification,
+the design notes and, for the last three, the README, and was worked through
+by someone who had no part in the change.
+
+* Rows 31 to 34 cover the retimed egress, in which the editor's output
+  register takes the place of the crossbar's second register at a line port.
+  Row 31 stands as a written departure and is in the README's known issues.
+  Rows 32 to 34 are mended in the latency budget.
+* Rows 35 to 37 were open faults of the lookup and the buffer manager, now
+  fixed. The fixes of rows 35 and 36 have had no review of their own, and
+  that of row 37 (chained reads) is the subject of rows 38 to 44.
+* Rows 38 to 44 cover the chained reads of one queue and the reservation's
+  ready flag and reserved multicast set. Rows 38 and 41 did not hold against
+  the design, as directed tests showed. Rows 42 and 44 are fixed in the
+  documents, row 43 by the handover that rows 49 to 53 cover, and rows 39 and
+  40 only for a speed change made before a copy's read begins.
+* Rows 45 to 48 cover the lane-0 start of PTP messages over Ethernet at 25G,
+  the lane-8 start of stored messages over UDP, the mended latency budget and
+  the interface's transmit settings boundary. None of them is fixed.
+* Rows 49 to 53 cover the handover of an egress between sources and the early
+  return of an ending stream's read rate. Row 49 does not hold against the
+  reader. The others are not fixed.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
