@@ -174,11 +174,18 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     failed = []
 
+    # A listed case that stops at a fired assertion writes no data. It does not
+    # count, and is named, while any other run without data fails the target.
+    issues = known_issues()
     missing = [path for path in args.data if not os.path.exists(path)]
     for path in missing:
-        print(f"coverage: no data from {path}, so that run does not count")
-    if missing:
-        failed.append("data")
+        case = os.path.basename(os.path.dirname(path))
+        listed = os.path.basename(os.path.dirname(os.path.dirname(path))) == "runs" and case in issues
+        if listed:
+            print(f"coverage: no data from {path}, a listed known issue, so that run does not count")
+        else:
+            print(f"coverage: no data from {path}, so that run does not count")
+            failed.append("data")
     present = [path for path in args.data if os.path.exists(path)]
     if not present:
         print("coverage: no coverage data at all")
