@@ -33,7 +33,7 @@ by someone who had no part in the change.
   the interface's transmit settings boundary. None of them is fixed.
 * Rows 49 to 53 cover the handover of an egress between sources and the early
   return of an ending stream's read rate. Row 49 does not hold against the
-  reader. The others are not fixed.
+  reader and row 53 is mended in the README. Rows 50 to 52 are not fixed.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
@@ -600,8 +600,12 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        66% of line rate, so the queues grow until admission drops frames,
        and chaining does not change this case.
      - high
-     - Not fixed. Listed in the README's known issues.
-     - top-level case ``uniform_random_sustained`` (76.3% delivered)
+     - The egress is now handed to its next source while the current copy
+       ends, and an ending stream's read rate comes back at its notice (see
+       *Handover between sources* in the design notes), so copies from
+       different ingresses follow each other with no idle cycle.
+     - top-level case ``uniform_random_sustained`` (20,000 of 20,000
+       delivered)
    * - 44
      - Ingress 2 reserves a copy while all three of its read streams are busy.
        The next cycle the request stage masks the copy's request with the
@@ -784,8 +788,8 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        from the case run alone and not from the CI run, so which result
        ``make test`` gives is not stated.
      - low
-     - Not fixed. The README must give one result for the case, from the
-       run that ``make test`` makes, and drop the known issue if it passes.
+     - The README gives the result of the CI run and the known issue is
+       gone.
      - top-level case ``uniform_random_sustained``
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
