@@ -8,11 +8,10 @@ whose residence took the compensation of another cycle fails there.
 
 import struct
 
-from common import SPEED_10G, configure, frame_cycles, new_case, source
+from common import SPEED_10G, configure, frame_cycles, new_case
 from model import ethernet as eth
-from model import packets
 from model import registers as reg
-from tx_commit_sweep import APPLIES_AFTER, commit_writes
+from tx_commit_sweep import APPLIES_AFTER, commit_writes, trial_message
 
 # Ingress, egress, kind of copy, COMMIT offsets from the frame's due cycle that straddle the
 # copy's departure, and trials per offset and receive lane
@@ -47,13 +46,7 @@ def build(seed):
     rng.shuffle(trials)
     cycle = 40
     for tag, ((ingress, egress, _, _, _), offset, lane) in enumerate(trials):
-        vid = VLAN_BASE + ingress if rng.random() < 0.3 else None
-        if rng.random() < 0.5:
-            data = packets.ptp_event_udp(source(ingress), tag, 0, rng.getrandbits(40), vid=vid,
-                                         length=rng.choice((90, 128)))
-        else:
-            data = packets.ptp_event_ethernet(source(ingress), tag, 0, rng.getrandbits(40),
-                                              vid=vid, length=rng.choice((64, 128)))
+        data = trial_message(rng, ingress, tag, VLAN_BASE + ingress)
         stimulus.frame(ingress, cycle, data, lane=lane)
         stimulus.write(reg.port_reg(egress, reg.PORT_TX_COMP), rng.randrange(1, 1 << 16),
                        cycle=cycle + offset - 8)

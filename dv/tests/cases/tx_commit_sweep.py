@@ -43,6 +43,17 @@ def config_value(speed, trailer, ptp):
     return speed | (1 << 1) | (trailer << 2) | (ptp << 4)
 
 
+def trial_message(rng, ingress, tag, vlan):
+    """A PTP event message of one trial, over UDP or Ethernet, tagged with vlan about one time
+    in three."""
+    vid = vlan if rng.random() < 0.3 else None
+    if rng.random() < 0.5:
+        return packets.ptp_event_udp(source(ingress), tag, 0, rng.getrandbits(40), vid=vid,
+                                     length=rng.choice((90, 128)))
+    return packets.ptp_event_ethernet(source(ingress), tag, 0, rng.getrandbits(40), vid=vid,
+                                      length=rng.choice((64, 128)))
+
+
 def build(seed):
     speeds = {port: SPEED_10G for port in range(4, 8)}
     stimulus, rng = new_case("tx_commit_sweep", 8, seed, speeds)
@@ -63,13 +74,7 @@ def build(seed):
     sequence = []
     cycle = 40
     for tag, ((ingress, egress, _, _, _), offset, lane) in enumerate(trials):
-        vid = VLAN_BASE + ingress if rng.random() < 0.3 else None
-        if rng.random() < 0.5:
-            data = packets.ptp_event_udp(source(ingress), tag, 0, rng.getrandbits(40), vid=vid,
-                                         length=rng.choice((90, 128)))
-        else:
-            data = packets.ptp_event_ethernet(source(ingress), tag, 0, rng.getrandbits(40),
-                                              vid=vid, length=rng.choice((64, 128)))
+        data = trial_message(rng, ingress, tag, VLAN_BASE + ingress)
         stimulus.frame(ingress, cycle, data, lane=lane)
         old = SETTINGS[(step[egress] - 1) % len(SETTINGS)] if step[egress] else (0, 0)
         new = SETTINGS[step[egress] % len(SETTINGS)]
