@@ -244,9 +244,10 @@ pnr-eq:
 # UNIT=tg_switch SIZE=4), then run with the PDK's cell models and the RAM
 # models of dv/gate/. gate-reset starts every flop and RAM word at X and
 # fails unless each control output is known from a few cycles into reset on.
-# gate-test runs one top-level case on the netlist, also from X. In the cell
-# models the reset clears a flop at time 0, so the testbench's log sees no X
-# there, where the RTL's edge-triggered clears would leave one.
+# gate-test runs each top-level case of GATE_CASES on the netlist, also from
+# X, and fails if any of them fails. In the cell models the reset clears a
+# flop at time 0, so the testbench's log sees no X there, where the RTL's
+# edge-triggered clears would leave one.
 
 GATE_SIZE := 4
 GATE_DIR := $(BUILD)/gate
@@ -256,7 +257,7 @@ GATE_FILES = +define+TG_NUM_PORTS=$(GATE_SIZE) +define+TG_PAGES_PER_PORT=8 rtl/t
 	$(GATE_NETLIST) dv/gate/fakeram_256x128.sv dv/gate/fakeregfile_128x64.sv \
 	$(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
 GATE_SIM := poppy sim -nospecify
-GATE_CASE ?= gate_unicast
+GATE_CASES ?= gate_unicast gate_multicast_ptp
 GATE_SEED ?= 1
 
 .PHONY: gate-level gate-netlist gate-reset gate-test
@@ -282,12 +283,16 @@ gate-reset: gate-netlist
 gate-test: gate-netlist
 	@mkdir -p $(GATE_DIR)
 	@command -v poppy > /dev/null || { echo "gate-test: poppy not found"; exit 1; }
-	@log=$(GATE_DIR)/$(GATE_CASE).log; \
-	if TG_GATE_SIM="$(GATE_SIM) {files} --top {top} --seed {seed}" \
-	     $(PYTHON) -B dv/scripts/run_gate.py $(GATE_CASE) --seed $(GATE_SEED) --files "$(GATE_FILES)" \
-	     --build $(CURDIR)/$(GATE_DIR) > $$log 2>&1 \
-	   && grep -Eq "^$(GATE_CASE): [1-9][0-9]* passed, 0 failed$$" $$log; then \
-	  echo "gate-test/$(GATE_CASE): pass (log $$log)"; \
-	else \
-	  tail -n 15 $$log; echo "gate-test/$(GATE_CASE): fail (log $$log)"; exit 1; \
-	fi
+	@failed=0; \
+	for case in $(GATE_CASES); do \
+	  log=$(GATE_DIR)/$$case.log; \
+	  if TG_GATE_SIM="$(GATE_SIM) {files} --top {top} --seed {seed}" \
+	       $(PYTHON) -B dv/scripts/run_gate.py $$case --seed $(GATE_SEED) --files "$(GATE_FILES)" \
+	       --build $(CURDIR)/$(GATE_DIR) > $$log 2>&1 \
+	     && grep -Eq "^$$case: [1-9][0-9]* passed, 0 failed$$" $$log; then \
+	    echo "gate-test/$$case: pass (log $$log)"; \
+	  else \
+	    tail -n 15 $$log; echo "gate-test/$$case: fail (log $$log)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ]
