@@ -111,6 +111,10 @@ package tg_pkg;
   // reader per frame, at most this many) or its end are in the egress FIFO
   localparam int unsigned EGRESS_FIFO_WORDS = 512;
   localparam int unsigned EGRESS_PREFILL_WORDS = 448;
+  // A copy whose egress went to 25G after its grant at 10G may need more, up to
+  // 486 words at a 25G ingress and MTU 9,216. The FIFO still reaches this
+  // figure, since room holds while 497 words or fewer are in it.
+  localparam int unsigned EGRESS_RAISED_PREFILL_WORDS = 488;
 
   // Port speed
   typedef enum logic {
@@ -239,7 +243,7 @@ package tg_pkg;
   // Forwarding result of one frame
   typedef struct packed {
     logic valid;
-    logic final_dec;
+    logic final_decision;
     logic drop;
     logic mc_class;
     logic [NUM_XPORTS-1:0] port_map;
@@ -279,6 +283,8 @@ package tg_pkg;
     logic mc;
     // The egress still ends another copy, so the stream waits for its go
     logic hold;
+    // The read budget was taken for a 25G egress
+    logic rate_fast;
     logic [STREAM_W-1:0] stream;
     logic [NUM_XPORTS-1:0] port_map;
   } tg_grant_t;
@@ -453,13 +459,21 @@ package tg_pkg;
     logic drop_disabled;
     // Copies stomped by the final decision, one count per frame
     logic [PORT_W-1:0] decision_stomp;
+    // Fast-path copies held for a speed rise of their egress
+    logic [PORT_W-1:0] speed_hold;
   } tg_ibm_evt_t;
+
+  // Copies an egress can discard at once, every header its FIFO can hold and
+  // a few more
+  localparam int unsigned DISCARD_W = $clog2(EGRESS_FIFO_WORDS) + 1;
 
   typedef struct packed {
     logic valid;
     logic [LEN_W-1:0] len;
     logic cut;
     logic stomped;
+    // Copies discarded before their /S/ by a stop, counted apart from valid
+    logic [DISCARD_W-1:0] discarded;
   } tg_tx_evt_t;
 
   typedef struct packed {
@@ -493,9 +507,11 @@ package tg_pkg;
     CNT_TX_CUT = 5'd19,
     CNT_TX_STORED = 5'd20,
     CNT_TX_STOMPED = 5'd21,
-    CNT_DECISION_STOMP = 5'd22
+    CNT_DECISION_STOMP = 5'd22,
+    CNT_SPEED_HOLD = 5'd23,
+    CNT_DROP_STOPPED = 5'd24
   } tg_counter_e;
-  localparam int unsigned NUM_COUNTERS = 23;
+  localparam int unsigned NUM_COUNTERS = 25;
   localparam int unsigned COUNTER_W = 64;
 
   // Register map (byte addresses on the register bus)

@@ -55,7 +55,7 @@ rtl/arb/tg_arb_fast.sv
 rtl/arb/tg_arb_grant.sv
 rtl/arb/tg_arb_request.sv
 rtl/arb/tg_arbiter.sv
-rtl/arb/tg_rr_pick.sv
+rtl/arb/tg_round_robin_pick.sv
 
 rtl/xbar/tg_xbar.sv
 rtl/xbar/tg_xbar_out.sv

@@ -103,7 +103,7 @@ module tg_switch
   tg_xin_t ibm_xbar_beat[NUM_XPORTS];
   logic [PAGE_CNT_W-1:0] ibm_free_pages[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] ibm_init_done;
-  tg_ibm_evt_t ibm_stat_evt[NUM_XPORTS];
+  tg_ibm_evt_t ibm_stats_event[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] ibm_busy_map[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] port_busy_map;
   logic init_done;
@@ -111,11 +111,18 @@ module tg_switch
   // Crossbar and egress
   tg_xconn_t arb_xbar_conn[NUM_XPORTS];
   tg_launch_t arb_egress_launch[NUM_XPORTS];
+  // The CPU egress keeps what it holds through a stop, so it has no use for the mark
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_XPORTS-1:0] arb_egress_stale;
+  /* verilator lint_on UNUSEDSIGNAL */
   tg_xout_t xbar_egress_beat[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] egress_room_map;
   logic [NUM_XPORTS-1:0] egress_idle_map;
   logic [WORD_CNT_W-1:0] cpu_room_words;
   tg_tx_evt_t tx_stat_evt[NUM_XPORTS];
+  // Fast-path copies held by an egress for a speed rise, with their source
+  logic [NUM_XPORTS-1:0] egress_speed_hold;
+  logic [PORT_W-1:0] egress_speed_hold_port[NUM_XPORTS];
 
   // CPU inject to buffer manager
   logic cpu_ibm_beat_valid;
@@ -160,7 +167,7 @@ module tg_switch
       .lookup_ctrl_busy(lookup_ctrl_busy),
       .init_done(init_done),
       .rx_stat_evt(rx_stat_evt),
-      .ibm_stat_evt(ibm_stat_evt),
+      .ibm_stats_event(ibm_stats_event),
       .tx_stat_evt(tx_stat_evt),
       .global_stat_evt(global_stat_evt),
       .port_busy_map(port_busy_map)
@@ -277,6 +284,7 @@ module tg_switch
         .rx_beat_valid(ibm_rx_valid[port]),
         .rx_beat(ibm_rx_beat[port]),
         .rx_sof_cycle(ibm_rx_sof_cycle[port]),
+        .cycle_now(port_time[port].cycle),
         .fwd(ibm_fwd[port]),
         .ibm_arb_fast_req(ibm_arb_fast_req[port]),
         .ibm_arb_req(ibm_arb_req[port]),
@@ -287,7 +295,9 @@ module tg_switch
         .egress_room_map(egress_room_map),
         .free_pages(ibm_free_pages[port]),
         .init_done(ibm_init_done[port]),
-        .ibm_stat_evt(ibm_stat_evt[port]),
+        .ibm_stats_event(ibm_stats_event[port]),
+        .egress_speed_hold(egress_speed_hold),
+        .egress_speed_hold_port(egress_speed_hold_port),
         .ibm_busy_map(ibm_busy_map[port])
     );
   end
@@ -324,6 +334,7 @@ module tg_switch
       .ibm_arb_release(ibm_arb_release),
       .arb_ibm_chain(arb_ibm_chain),
       .arb_xbar_conn(arb_xbar_conn),
+      .arb_egress_stale(arb_egress_stale),
       .arb_egress_launch(arb_egress_launch)
   );
 
@@ -352,17 +363,24 @@ module tg_switch
         .global_cfg(global_cfg),
         .time_now(port_time[port]),
         .arb_egress_launch(arb_egress_launch[port]),
+        .arb_egress_stale(arb_egress_stale[port]),
         .xbar_egress_beat(xbar_egress_beat[port]),
         .egress_room(egress_room_map[port]),
         .egress_idle(egress_idle_map[port]),
         .pcs_tx_strobe(xgmii_tx_strobe[port]),
         .pcs_tx_word(pcs_tx_word),
-        .tx_stat_evt(tx_stat_evt[port])
+        .tx_stat_evt(tx_stat_evt[port]),
+        .speed_hold_valid(egress_speed_hold[port]),
+        .speed_hold_port(egress_speed_hold_port[port])
     );
 
     assign xgmii_tx_data[port] = pcs_tx_word.data;
     assign xgmii_tx_ctrl[port] = pcs_tx_word.ctrl;
   end
+
+  // The CPU egress has no speed
+  assign egress_speed_hold[CPU_PORT] = 1'b0;
+  assign egress_speed_hold_port[CPU_PORT] = '0;
 
   // CPU port
   tg_cpu_port u_cpu_port (
