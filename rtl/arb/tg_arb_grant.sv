@@ -10,8 +10,8 @@ module tg_arb_grant
     input logic rst_n,
 
     // [ingress][egress]
-    input logic [NUM_XPORTS-1:0] req_uc_q[NUM_XPORTS],
-    input logic [NUM_XPORTS-1:0] req_mc_q[NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] unicast_request_q  [NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] multicast_request_q[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] egress_accept,
 
     // [egress], one-hot ingress
@@ -28,13 +28,13 @@ module tg_arb_grant
   always_comb begin
     for (int e = 0; e < NUM_XPORTS; e++) begin
       for (int i = 0; i < NUM_XPORTS; i++) begin
-        grant_column[e][i] = req_uc_q[i][e] || req_mc_q[i][e];
+        grant_column[e][i] = unicast_request_q[i][e] || multicast_request_q[i][e];
       end
     end
   end
 
   for (genvar e = 0; e < NUM_XPORTS; e++) begin : g_egress
-    tg_rr_pick #(
+    tg_round_robin_pick #(
         .WIDTH(NUM_XPORTS)
     ) u_pick (
         .request(grant_column[e]),
@@ -51,7 +51,9 @@ module tg_arb_grant
       end else begin
         grant_q[e] <= grant_pick[e];
         grant_any_q[e] <= grant_column[e] != '0;
-        grant_index_q[e] <= grant_pick_index[e];
+        if (grant_column[e] != '0) begin
+          grant_index_q[e] <= grant_pick_index[e];
+        end
       end
     end
 

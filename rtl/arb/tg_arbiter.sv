@@ -2,7 +2,8 @@
 // round-robin grant per egress and an accept per ingress (iSLIP with one
 // iteration), each in its own register stage. Each ingress watches one of
 // its copies in turn and reserves its next stream and budget for it once it
-// has waited long.
+// has waited long, and a CPU copy that has waited as long claims the CPU
+// egress.
 // The fast path decides in the cycle of its request on the stream kept for
 // the bypass, and wins any egress or ingress the accept stage wants in that
 // cycle. Releases only clear the busy registers, and grants, launches and
@@ -27,6 +28,7 @@ module tg_arbiter
     output tg_chain_t arb_ibm_chain[NUM_XPORTS],
 
     output tg_xconn_t arb_xbar_conn[NUM_XPORTS],
+    output logic [NUM_XPORTS-1:0] arb_egress_stale,
     output tg_launch_t arb_egress_launch[NUM_XPORTS]
 );
 
@@ -45,6 +47,10 @@ module tg_arbiter
 
   // Egress state
   logic [NUM_XPORTS-1:0] egress_busy_q;
+  logic [NUM_XPORTS-1:0] egress_busy_next;
+  // A connection in place while its egress was stopped, kept through the
+  // handover and chained copies until the egress is idle again
+  logic [NUM_XPORTS-1:0] egress_stale_q;
   logic [NUM_XPORTS-1:0] egress_release;
   logic [NUM_XPORTS-1:0] egress_usable;
   logic [NUM_XPORTS-1:0] egress_commit;
@@ -71,28 +77,34 @@ module tg_arbiter
   logic [RATE_W-1:0] ingress_rate_q[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] ingress_one_free;
   logic [NUM_XPORTS-1:0] ingress_two_free;
+  logic [NUM_XPORTS-1:0] ingress_three_free;
   logic [STREAM_W-1:0] ingress_stream_pick[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] fast_stream_ok;
 
   // Request stage
-  logic [NUM_XPORTS-1:0] uc_allow[NUM_XPORTS];
-  logic [NUM_XPORTS-1:0] mc_allow[NUM_XPORTS];
-  logic [NUM_XPORTS-1:0] req_uc_q[NUM_XPORTS];
-  logic [NUM_XPORTS-1:0] req_mc_q[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] unicast_allow[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] multicast_allow[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] unicast_request_q[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] multicast_request_q[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] reserve_valid_q;
-  logic [NUM_XPORTS-1:0] reserve_mc_q;
+  logic [NUM_XPORTS-1:0] reserve_multicast_q;
   logic [NUM_XPORTS-1:0] reserve_map_q[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] reserve_fast;
   logic [NUM_XPORTS-1:0] reserve_ok;
   logic [NUM_XPORTS-1:0] watch_valid_q;
   logic [NUM_XPORTS-1:0] watch_start;
   logic [NUM_XPORTS-1:0] reserve_ready;
+  logic [NUM_XPORTS-1:0] cpu_aged;
+  logic [NUM_XPORTS-1:0] cpu_claim_q;
+  logic [NUM_XPORTS-1:0] cpu_claim_hold;
+  logic cpu_claim_ready_q;
+  logic cpu_claim_start;
 
   // Grant and accept stages
   logic [NUM_XPORTS-1:0] grant_q[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] grant_any_q;
   logic [NUM_XPORTS-1:0] accept_valid;
-  logic [NUM_XPORTS-1:0] accept_mc;
+  logic [NUM_XPORTS-1:0] accept_multicast;
   logic [NUM_XPORTS-1:0] accept_rate_fast;
   logic [NUM_XPORTS-1:0] accept_cpu;
   logic [NUM_XPORTS-1:0] accept_map[NUM_XPORTS];
@@ -152,7 +164,8 @@ module tg_arbiter
       end
       ingress_one_free[i] = free_count >= 1;
       ingress_two_free[i] = free_count >= 2;
-      fast_stream_ok[i]   = !stream_busy_q[i][BYPASS_STREAM];
+      ingress_three_free[i] = free_count >= 3;
+      fast_stream_ok[i] = !stream_busy_q[i][BYPASS_STREAM];
     end
   end
 
@@ -177,7 +190,8 @@ module tg_arbiter
   // An ending egress takes one next unicast copy. The CPU egress never does,
   // because its room check must see the previous frame whole.
   always_comb begin
-    egress_next_usable = egress_enable_map & egress_busy_q & egress_ending_q & ~egress_next_q;
+    egress_next_usable = egress_enable_map & egress_busy_q & egress_ending_q & ~egress_next_q &
+        ~egress_stale_q;
     egress_next_usable[CPU_PORT] = 1'b0;
   end
 
@@ -198,26 +212,32 @@ module tg_arbiter
       .cpu_room_words(cpu_room_words),
       .ingress_one_free(ingress_one_free),
       .ingress_two_free(ingress_two_free),
+      .ingress_three_free(ingress_three_free),
       .ingress_rate_q(ingress_rate_q),
-      .uc_allow(uc_allow),
-      .mc_allow(mc_allow),
-      .req_uc_q(req_uc_q),
-      .req_mc_q(req_mc_q),
+      .unicast_allow(unicast_allow),
+      .multicast_allow(multicast_allow),
+      .unicast_request_q(unicast_request_q),
+      .multicast_request_q(multicast_request_q),
       .reserve_valid_q(reserve_valid_q),
-      .reserve_mc_q(reserve_mc_q),
+      .reserve_multicast_q(reserve_multicast_q),
       .reserve_map_q(reserve_map_q),
       .reserve_fast(reserve_fast),
       .reserve_ok(reserve_ok),
       .reserve_ready_q(reserve_ready),
       .watch_valid_q(watch_valid_q),
-      .watch_start(watch_start)
+      .watch_start(watch_start),
+      .cpu_aged(cpu_aged),
+      .cpu_claim_q(cpu_claim_q),
+      .cpu_claim_hold(cpu_claim_hold),
+      .cpu_claim_ready_q(cpu_claim_ready_q),
+      .cpu_claim_start(cpu_claim_start)
   );
 
   tg_arb_grant u_grant (
       .clk(clk),
       .rst_n(rst_n),
-      .req_uc_q(req_uc_q),
-      .req_mc_q(req_mc_q),
+      .unicast_request_q(unicast_request_q),
+      .multicast_request_q(multicast_request_q),
       .egress_accept(egress_accept),
       .grant_q(grant_q),
       .grant_any_q(grant_any_q)
@@ -241,22 +261,23 @@ module tg_arbiter
       .clk(clk),
       .rst_n(rst_n),
       .grant_q(grant_q),
-      .req_uc_q(req_uc_q),
-      .req_mc_q(req_mc_q),
+      .unicast_request_q(unicast_request_q),
+      .multicast_request_q(multicast_request_q),
       .egress_usable(egress_usable),
       .egress_next_usable(egress_next_usable),
       .speed_map_q(speed_map_q),
-      .uc_allow(uc_allow),
-      .mc_allow(mc_allow),
+      .unicast_allow(unicast_allow),
+      .multicast_allow(multicast_allow),
       .reserve_valid_q(reserve_valid_q),
-      .reserve_mc_q(reserve_mc_q),
+      .reserve_multicast_q(reserve_multicast_q),
       .reserve_map_q(reserve_map_q),
       .reserve_fast(reserve_fast),
       .reserve_ok(reserve_ok),
+      .cpu_claim_q(cpu_claim_q),
       .fast_grant(fast_grant),
       .fast_taken(fast_taken),
       .accept_valid(accept_valid),
-      .accept_mc(accept_mc),
+      .accept_multicast(accept_multicast),
       .accept_rate_fast(accept_rate_fast),
       .accept_cpu(accept_cpu),
       .accept_map(accept_map)
@@ -321,12 +342,16 @@ module tg_arbiter
     end
   end
 
+  assign egress_busy_next = (egress_busy_q & ~(egress_release & ~egress_switch)) | egress_commit;
+  assign arb_egress_stale = egress_stale_q;
+
   // Egress state and connections. The end beat of a copy enters the crossbar
   // in the cycle of its release, and the next source sends from the cycle
   // after, when its connection is in place, so no idle cycle lies between.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egress_busy_q <= '0;
+      egress_stale_q <= '0;
       egress_ending_q <= '0;
       egress_next_q <= '0;
       grant_held_q <= '0;
@@ -336,7 +361,8 @@ module tg_arbiter
         next_stream_q[e] <= '0;
       end
     end else begin
-      egress_busy_q <= (egress_busy_q & ~(egress_release & ~egress_switch)) | egress_commit;
+      egress_busy_q <= egress_busy_next;
+      egress_stale_q <= (egress_stale_q | ~egress_enable_map) & egress_busy_next;
       egress_ending_q <= (egress_ending_q | egress_ending) & egress_busy_q & ~egress_release;
       egress_next_q <= (egress_next_q | egress_next_take) & ~egress_switch;
       grant_held_q <= grant_any_q;
@@ -409,8 +435,10 @@ module tg_arbiter
       rate_base = ingress_rate_q[i] - release_rate - ending_rate;
       rate_plus_slow = rate_base + RATE_10G;
       rate_plus_fast = rate_base + RATE_25G;
-      if (!accept_valid[i] || accept_cpu[i]) begin
+      if (!accept_valid[i]) begin
         commit_rate = '0;
+      end else if (accept_cpu[i]) begin
+        commit_rate = RATE_10G;
       end else if (accept_rate_fast[i]) begin
         commit_rate = RATE_25G;
       end else begin
@@ -481,35 +509,54 @@ module tg_arbiter
           logic open;
           logic reserved_here;
           own = ibm_arb_req[i].uc_req[e] || ibm_arb_req[i].mc_req[e];
-          open = enable_map_q[i] && enable_map_q[e] && (e != CPU_PORT) &&
+          open = enable_map_q[i] && enable_map_q[e] && !egress_stale_q[e] && (e != CPU_PORT) &&
               !chain_two[e] && !(chain_any[e] && !own);
           reserved_here = reserve_valid_q[i] && reserve_map_q[i][e];
           arb_ibm_chain[i].uc_map[e] <= open && !ibm_arb_req[i].mc_req[e] &&
-              (!reserve_valid_q[i] || (reserved_here && !reserve_mc_q[i]));
+              (!reserve_valid_q[i] || (reserved_here && !reserve_multicast_q[i]));
           arb_ibm_chain[i].mc_map[e] <= open && !ibm_arb_req[i].uc_req[e] &&
-              (!reserve_valid_q[i] || (reserved_here && reserve_mc_q[i]));
+              (!reserve_valid_q[i] || (reserved_here && reserve_multicast_q[i]));
         end
         arb_ibm_chain[i].go <= ingress_go[i];
       end
     end
   end
 
-  // Grant and launch registers
+  // Grant and launch registers. The valid bits load every cycle and the
+  // fields only with their valid bit, as they are read only under it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_XPORTS; i++) begin
         arb_ibm_grant[i] <= '0;
-        arb_egress_launch[i] <= '0;
       end
     end else begin
       for (int i = 0; i < NUM_XPORTS; i++) begin
         arb_ibm_grant[i].valid <= commit_valid[i];
-        arb_ibm_grant[i].fast <= fast_grant[i];
-        arb_ibm_grant[i].mc <= fast_grant[i] ? ibm_arb_fast_req[i].mc_class : accept_mc[i];
-        arb_ibm_grant[i].hold <= !fast_grant[i] && ((commit_map[i] & egress_busy_q) != '0);
-        arb_ibm_grant[i].stream <= commit_stream[i];
-        arb_ibm_grant[i].port_map <= commit_map[i];
-        arb_egress_launch[i] <= fast_launch[i];
+        if (commit_valid[i]) begin
+          arb_ibm_grant[i].fast <= fast_grant[i];
+          arb_ibm_grant[i].mc <= fast_grant[i] ? ibm_arb_fast_req[i].mc_class : accept_multicast[i];
+          arb_ibm_grant[i].hold <= !fast_grant[i] && ((commit_map[i] & egress_busy_q) != '0);
+          arb_ibm_grant[i].rate_fast <= accept_rate_fast[i];
+          arb_ibm_grant[i].stream <= commit_stream[i];
+          arb_ibm_grant[i].port_map <= commit_map[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NUM_XPORTS; e++) begin
+        arb_egress_launch[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < NUM_XPORTS; e++) begin
+        arb_egress_launch[e].valid <= fast_launch[e].valid;
+        if (fast_launch[e].valid) begin
+          arb_egress_launch[e].src_port  <= fast_launch[e].src_port;
+          arb_egress_launch[e].src_speed <= fast_launch[e].src_speed;
+          arb_egress_launch[e].sof_cycle <= fast_launch[e].sof_cycle;
+        end
       end
     end
   end

@@ -36,7 +36,13 @@ module tg_arbiter_chk
     input logic [NUM_XPORTS-1:0] reserve_map_q[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] watch_valid_q,
     input logic [NUM_XPORTS-1:0] watch_start,
-    input logic [NUM_XPORTS-1:0] reserve_ready
+    input logic [NUM_XPORTS-1:0] reserve_ready,
+
+    input logic [NUM_XPORTS-1:0] cpu_aged,
+    input logic [NUM_XPORTS-1:0] cpu_claim_q,
+    input logic [NUM_XPORTS-1:0] cpu_claim_hold,
+    input logic cpu_claim_ready_q,
+    input logic cpu_claim_start
 );
 
   // Bounds of the interface specification, section Arbitration bound
@@ -90,6 +96,13 @@ module tg_arbiter_chk
   logic [NUM_XPORTS-1:0] reserve_passed;
   logic [EGRESS_W-1:0] passes_q[NUM_XPORTS];
 
+  // Claim of the CPU egress. Claims of other ingresses seen by an aged CPU
+  // copy, its own start included, and free read streams per ingress.
+  localparam int unsigned CLAIM_W = $clog2(NUM_XPORTS + 2);
+  logic [CLAIM_W-1:0] claims_seen_q[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] speed_steady;
+  logic [1:0] free_reads[NUM_XPORTS];
+
   // Per-egress views
   logic [NUM_XPORTS-1:0] conn_orphan[NUM_XPORTS];
   logic [NUM_XPORTS-1:0] conn_mismatch[NUM_XPORTS];
@@ -108,8 +121,10 @@ module tg_arbiter_chk
   always_comb begin
     for (int i = 0; i < NUM_XPORTS; i++) begin
       cpu_fit[i] = cpu_room_words >= ibm_arb_req[i].cpu_head_words;
-      if (arb_ibm_grant[i].fast || arb_ibm_grant[i].port_map[CPU_PORT]) begin
+      if (arb_ibm_grant[i].fast) begin
         grant_rate[i] = '0;
+      end else if (arb_ibm_grant[i].port_map[CPU_PORT]) begin
+        grant_rate[i] = SUM_W'(RATE_10G);
       end else if ((arb_ibm_grant[i].port_map & speed_seen_q) != '0) begin
         grant_rate[i] = SUM_W'(RATE_25G);
       end else begin
@@ -293,6 +308,68 @@ module tg_arbiter_chk
     end
   end
 
+  always_comb begin
+    for (int i = 0; i < NUM_XPORTS; i++) begin
+      free_reads[i] = '0;
+      for (int s = 0; s < READ_STREAMS; s++) begin
+        free_reads[i] = free_reads[i] + 2'(!stream_busy_q[i][s]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      speed_steady <= '0;
+      for (int i = 0; i < NUM_XPORTS; i++) begin
+        claims_seen_q[i] <= '0;
+      end
+    end else begin
+      speed_steady <= ~(speed_map_q ^ speed_seen_q);
+      for (int i = 0; i < NUM_XPORTS; i++) begin
+        if (!cpu_aged[i] || cpu_claim_q[i]) begin
+          claims_seen_q[i] <= '0;
+        end else if (cpu_claim_start && claims_seen_q[i] <= CLAIM_W'(NUM_XPORTS)) begin
+          claims_seen_q[i] <= claims_seen_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // One claim at a time, taken from the aged copies as soon as one is there
+  a_cpu_claim_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cpu_claim_q));
+  a_cpu_claim_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpu_aged != '0 && cpu_claim_q == '0 |=> cpu_claim_q != '0);
+  a_cpu_claim_aged :
+  assert property (@(posedge clk) disable iff (!rst_n) cpu_claim_start |=> (cpu_claim_q & ~$past(
+      cpu_aged
+  )) == '0);
+  a_cpu_claim_ready_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) cpu_claim_ready_q |-> cpu_claim_q != '0);
+
+  for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_cpu_claim
+    // The claim masks the CPU requests of other ingresses from its first cycle
+    a_cpu_claim_alone :
+    assert property (@(posedge clk) disable iff (!rst_n) commit_map[i][CPU_PORT] |-> $past(
+        cpu_claim_q
+    ) == '0 || $past(
+        cpu_claim_q[i]
+    ));
+
+    // An aged copy is claimed before any other ingress claims twice
+    a_cpu_claim_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) claims_seen_q[i] <= CLAIM_W'(NUM_XPORTS));
+
+    // A ready claim keeps its free read stream beside that of a ready
+    // reservation. A speed change can move the budget, so it is left out.
+    a_cpu_claim_stream_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cpu_claim_ready_q && cpu_claim_hold[i] && !arb_ibm_grant[i].valid && speed_steady == '1 &&
+        speed_map_q == speed_seen_q |->
+        free_reads[i] >= 2'(1) + 2'(reserve_ready[i]));
+  end
+
   for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_ingress
     // Streams
     a_stream_free_at_grant :
@@ -416,6 +493,21 @@ module tg_arbiter_chk
         grant_idle_q[e] <= IDLE_GRANT_W'(IDLE_GRANT_BOUND));
   end
 
+  // The budget speed that the grant carries to the reader is that of every
+  // egress granted, as the accept saw the speed map
+  for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_rate_speed
+    logic [NUM_XPORTS-1:0] line_map;
+    logic [NUM_XPORTS-1:0] fast_part;
+    assign line_map  = arb_ibm_grant[i].port_map & ~(NUM_XPORTS'(1) << CPU_PORT);
+    assign fast_part = line_map & speed_seen_q;
+
+    a_grant_rate_speed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast && (line_map != '0) |->
+        ((fast_part == line_map) == arb_ibm_grant[i].rate_fast) &&
+        ((fast_part == '0) == !arb_ibm_grant[i].rate_fast));
+  end
+
 endmodule
 
 bind tg_arbiter tg_arbiter_chk u_arbiter_chk (
@@ -445,5 +537,10 @@ bind tg_arbiter tg_arbiter_chk u_arbiter_chk (
     .reserve_map_q(reserve_map_q),
     .watch_valid_q(watch_valid_q),
     .watch_start(watch_start),
-    .reserve_ready(reserve_ready)
+    .reserve_ready(reserve_ready),
+    .cpu_aged(cpu_aged),
+    .cpu_claim_q(cpu_claim_q),
+    .cpu_claim_hold(cpu_claim_hold),
+    .cpu_claim_ready_q(cpu_claim_ready_q),
+    .cpu_claim_start(cpu_claim_start)
 );

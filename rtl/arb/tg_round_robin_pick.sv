@@ -1,5 +1,5 @@
 // Round-robin pick of the first request at or above the pointer, wrapping
-module tg_rr_pick #(
+module tg_round_robin_pick #(
     parameter  int unsigned WIDTH   = 33,
     localparam int unsigned INDEX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
 ) (
