@@ -44,6 +44,15 @@ module tg_ibm_chk
     input logic [NUM_XPORTS-1:0] chain_uc_allow,
     input logic [NUM_XPORTS-1:0] chain_mc_allow,
     input logic [NUM_XPORTS-1:0] egress_fast_map,
+    input tg_speed_e rx_speed,
+    input logic [CYCLE_W-1:0] rx_sof_cycle,
+    input logic [CYCLE_W-1:0] cycle_now,
+    input logic start_rate_fast,
+    input logic out_hdr,
+    input logic [WORD_CNT_W-1:0] out_prefill_words,
+    input logic [READ_STREAMS-1:0] stream_active,
+    input logic [READ_STREAMS-1:0] stream_cpu,
+    input logic [READ_STREAMS-1:0] stream_raised,
     input logic out_valid,
     input logic [STREAM_W-1:0] out_stream,
     input logic out_eop,
@@ -244,13 +253,92 @@ module tg_ibm_chk
     if (!rst_n) begin
       start_fast_q <= '0;
     end else if (start_valid && (int'(start_stream) < READ_STREAMS)) begin
-      start_fast_q[start_stream] <= (start_map & egress_fast_map) != '0;
+      start_fast_q[start_stream] <= start_rate_fast;
     end
   end
   a_chain_same_speed :
   assert property (@(posedge clk) disable iff (!rst_n)
       !chain_valid || (int'(chain_stream) >= READ_STREAMS) ||
       (((chain_map & egress_fast_map) != '0) == start_fast_q[chain_stream]));
+
+  // A stream granted for a 10G egress that has run at 25G for two cycles sends
+  // the raised prefill, and no beat of a copy carries less than the one
+  // before it
+  logic [NUM_XPORTS-1:0] start_map_q[READ_STREAMS];
+  logic [READ_STREAMS-1:0] raised_seen_q;
+  logic [WORD_CNT_W-1:0] last_prefill_q[READ_STREAMS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raised_seen_q <= '0;
+      for (int stream = 0; stream < READ_STREAMS; stream++) begin
+        start_map_q[stream] <= '0;
+        last_prefill_q[stream] <= '0;
+      end
+    end else begin
+      for (int stream = 0; stream < READ_STREAMS; stream++) begin
+        raised_seen_q[stream] <= stream_active[stream] && !stream_cpu[stream] &&
+            !start_fast_q[stream] && ((start_map_q[stream] & egress_fast_map) != '0);
+      end
+      if (start_valid && (int'(start_stream) < READ_STREAMS)) begin
+        start_map_q[start_stream] <= start_map;
+        raised_seen_q[start_stream] <= 1'b0;
+      end
+      if (out_valid && (int'(out_stream) < READ_STREAMS)) begin
+        last_prefill_q[out_stream] <= out_prefill_words;
+      end
+    end
+  end
+
+  for (genvar stream = 0; stream < READ_STREAMS; stream++) begin : g_raise
+    a_raised_prefill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        raised_seen_q[stream] && stream_active[stream] && !start_fast_q[stream] &&
+        ((start_map_q[stream] & egress_fast_map) != '0) |-> stream_raised[stream]);
+  end
+
+  a_prefill_never_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && (int'(out_stream) < READ_STREAMS) && !out_hdr |->
+      out_prefill_words >= last_prefill_q[out_stream]);
+
+  // No fast path from the SOF of the first 25G frame after a 10G frame until
+  // 4,096 cycles later, counted here on a clock of its own
+  localparam int unsigned RISE_HOLD = 4096;
+  logic [31:0] clock_q;
+  logic [31:0] frame_sof;
+  logic [31:0] rise_sof_q;
+  logic rise_valid_q;
+  tg_speed_e last_speed_q;
+  logic frame_held_q;
+  logic rising;
+
+  assign frame_sof = clock_q - 32'(CYCLE_W'(cycle_now - rx_sof_cycle));
+  assign rising = rx_beat_valid && rx_beat_hdr && (rx_speed == SPEED_25G) &&
+      (last_speed_q == SPEED_10G);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clock_q <= '0;
+      rise_sof_q <= '0;
+      rise_valid_q <= 1'b0;
+      last_speed_q <= SPEED_25G;
+      frame_held_q <= 1'b0;
+    end else begin
+      clock_q <= clock_q + 1'b1;
+      if (rx_beat_valid && rx_beat_hdr) begin
+        last_speed_q <= rx_speed;
+        frame_held_q <= rising || (rise_valid_q && (frame_sof - rise_sof_q < 32'(RISE_HOLD)));
+      end
+      if (rising) begin
+        rise_sof_q <= frame_sof;
+        rise_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  a_no_fast_after_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_req_valid |-> !frame_held_q);
 
   a_release_whole :
   assert property (@(posedge clk) disable iff (!rst_n) &release_whole);
@@ -270,7 +358,7 @@ bind tg_ibm tg_ibm_chk u_ibm_chk (
     .rx_beat_valid(rx_beat_valid),
     .rx_beat_hdr(rx_beat.hdr),
     .fwd_valid(fwd.valid),
-    .fwd_final(fwd.final_dec),
+    .fwd_final(fwd.final_decision),
     .sof_valid(sof_event.valid),
     .sof_frame(sof_event.frame),
     .enqueue_valid(enqueue.valid),
@@ -295,6 +383,15 @@ bind tg_ibm tg_ibm_chk u_ibm_chk (
     .chain_uc_allow(arb_ibm_chain.uc_map),
     .chain_mc_allow(arb_ibm_chain.mc_map),
     .egress_fast_map(egress_fast_map),
+    .rx_speed(cfg.speed),
+    .rx_sof_cycle(rx_sof_cycle),
+    .cycle_now(cycle_now),
+    .start_rate_fast(stream_start.rate_fast),
+    .out_hdr(ibm_xbar_beat.beat.hdr),
+    .out_prefill_words(ibm_xbar_beat.meta.prefill_words),
+    .stream_active(u_reader.stream_active_q),
+    .stream_cpu(u_reader.stream_cpu_q),
+    .stream_raised(u_reader.stream_raised_q),
     .out_valid(ibm_xbar_beat.valid),
     .out_stream(ibm_xbar_beat.stream),
     .out_eop(ibm_xbar_beat.beat.eop),

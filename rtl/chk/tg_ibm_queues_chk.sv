@@ -52,5 +52,5 @@ bind tg_ibm_queues tg_ibm_queues_chk u_ibm_queues_chk (
     .mc_mc_count(mc_queue_mc_count_q),
     .stale_voq_count(stale_voq_count_q),
     .stale_mc_count(stale_mc_count_q),
-    .uc_req(req_next.uc_req)
+    .uc_req(request_next.uc_req)
 );

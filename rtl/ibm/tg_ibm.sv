@@ -24,6 +24,7 @@ module tg_ibm
     input logic rx_beat_valid,
     input tg_beat_t rx_beat,
     input logic [CYCLE_W-1:0] rx_sof_cycle,
+    input logic [CYCLE_W-1:0] cycle_now,
     input tg_fwd_t fwd,
 
     // Arbiter
@@ -40,7 +41,10 @@ module tg_ibm
 
     output logic [PAGE_CNT_W-1:0] free_pages,
     output logic init_done,
-    output tg_ibm_evt_t ibm_stat_evt,
+    output tg_ibm_evt_t ibm_stats_event,
+    // Fast-path copies held by each egress for a speed rise, by source port
+    input logic [NUM_XPORTS-1:0] egress_speed_hold,
+    input logic [PORT_W-1:0] egress_speed_hold_port[NUM_XPORTS],
     // Ports that still have copies here from before their last stop
     output logic [NUM_XPORTS-1:0] ibm_busy_map
 );
@@ -59,10 +63,10 @@ module tg_ibm
   // Free list
   logic free_pop;
   logic [PAGE_W-1:0] free_head_page;
-  logic free_push_a;
-  logic [PAGE_W-1:0] free_push_a_page;
-  logic free_push_b;
-  logic [PAGE_W-1:0] free_push_b_page;
+  logic writer_free_push;
+  logic [PAGE_W-1:0] writer_free_page;
+  logic queues_free_push;
+  logic [PAGE_W-1:0] queues_free_page;
   logic [PAGE_CNT_W-1:0] free_count;
   logic free_init_done;
 
@@ -124,10 +128,10 @@ module tg_ibm
       .rst_n(rst_n),
       .pop(free_pop),
       .head_page(free_head_page),
-      .push_a(free_push_a),
-      .push_a_page(free_push_a_page),
-      .push_b(free_push_b),
-      .push_b_page(free_push_b_page),
+      .writer_push(writer_free_push),
+      .writer_page(writer_free_page),
+      .queues_push(queues_free_push),
+      .queues_page(queues_free_page),
       .count(free_count),
       .init_done(free_init_done)
   );
@@ -155,6 +159,7 @@ module tg_ibm
       .rx_beat_valid(rx_beat_valid),
       .rx_beat(rx_beat),
       .rx_sof_cycle(rx_sof_cycle),
+      .cycle_now(cycle_now),
       .fwd(fwd),
       .arb_ibm_grant(arb_ibm_grant),
       .ibm_arb_fast_req(ibm_arb_fast_req),
@@ -174,8 +179,8 @@ module tg_ibm
       .free_count(free_count),
       .free_head_page(free_head_page),
       .free_pop(free_pop),
-      .free_push(free_push_a),
-      .free_push_page(free_push_a_page),
+      .free_push(writer_free_push),
+      .free_push_page(writer_free_page),
       .bank_write_valid(bank_write_valid),
       .bank_write_addr(bank_write_addr),
       .bank_write_data(bank_write_data),
@@ -285,8 +290,8 @@ module tg_ibm
       .cpu_over(cpu_over),
       .stale_map(stale_map),
       .own_stale(own_stale),
-      .free_push(free_push_b),
-      .free_push_page(free_push_b_page),
+      .free_push(queues_free_push),
+      .free_push_page(queues_free_page),
       .drop_disabled(drop_disabled)
   );
 
@@ -353,17 +358,33 @@ module tg_ibm
   // Statistics leave from registers, because the drop decisions end deep in
   // the queue logic and the counters sit far away. Stomped copies are counted
   // a cycle after the rest, off the registered map.
+  // Copies of one frame to several raised egresses are held in one cycle,
+  // so the holds of this port are summed like the stomped copies.
+  logic [NUM_XPORTS-1:0] speed_hold_map_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      speed_hold_map_q <= '0;
+    end else begin
+      for (int egress = 0; egress < NUM_XPORTS; egress++) begin
+        speed_hold_map_q[egress] <= egress_speed_hold[egress] &&
+            (egress_speed_hold_port[egress] == PORT_W'(PORT));
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decision_stomp_map_q <= '0;
-      ibm_stat_evt <= '0;
+      ibm_stats_event <= '0;
     end else begin
       decision_stomp_map_q <= decision_stomp_map;
-      ibm_stat_evt.drop_vlan <= drop_vlan;
-      ibm_stat_evt.drop_admission <= drop_admission;
-      ibm_stat_evt.drop_cpu_limit <= drop_cpu_limit;
-      ibm_stat_evt.drop_disabled <= drop_disabled;
-      ibm_stat_evt.decision_stomp <= PORT_W'($countones(decision_stomp_map_q));
+      ibm_stats_event.speed_hold <= PORT_W'($countones(speed_hold_map_q));
+      ibm_stats_event.drop_vlan <= drop_vlan;
+      ibm_stats_event.drop_admission <= drop_admission;
+      ibm_stats_event.drop_cpu_limit <= drop_cpu_limit;
+      ibm_stats_event.drop_disabled <= drop_disabled;
+      ibm_stats_event.decision_stomp <= PORT_W'($countones(decision_stomp_map_q));
     end
   end
 

@@ -51,7 +51,9 @@ module tg_ibm_fifo #(
       if (pop) begin
         read_ptr_q <= (read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : read_ptr_q + PTR_W'(1);
       end
-      count_q <= count_q + CNT_W'(push) - CNT_W'(pop);
+      if (push != pop) begin
+        count_q <= count_q + CNT_W'(push) - CNT_W'(pop);
+      end
     end
   end
 

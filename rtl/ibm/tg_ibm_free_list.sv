@@ -8,10 +8,10 @@ module tg_ibm_free_list
     input logic pop,
     output logic [PAGE_W-1:0] head_page,
 
-    input logic push_a,
-    input logic [PAGE_W-1:0] push_a_page,
-    input logic push_b,
-    input logic [PAGE_W-1:0] push_b_page,
+    input logic writer_push,
+    input logic [PAGE_W-1:0] writer_page,
+    input logic queues_push,
+    input logic [PAGE_W-1:0] queues_page,
 
     output logic [PAGE_CNT_W-1:0] count,
     output logic init_done
@@ -36,11 +36,11 @@ module tg_ibm_free_list
     if (!init_done_q) begin
       slot_page[init_index_q[PAGE_W-1:0]] <= init_index_q[PAGE_W-1:0];
     end else begin
-      if (push_a) begin
-        slot_page[tail_q] <= push_a_page;
+      if (writer_push) begin
+        slot_page[tail_q] <= writer_page;
       end
-      if (push_b) begin
-        slot_page[push_a?tail_next : tail_q] <= push_b_page;
+      if (queues_push) begin
+        slot_page[writer_push?tail_next : tail_q] <= queues_page;
       end
     end
   end
@@ -63,8 +63,12 @@ module tg_ibm_free_list
       if (pop) begin
         head_q <= head_q + PAGE_W'(1);
       end
-      tail_q  <= tail_q + PAGE_W'(push_a) + PAGE_W'(push_b);
-      count_q <= count_q + PAGE_CNT_W'(push_a) + PAGE_CNT_W'(push_b) - PAGE_CNT_W'(pop);
+      if (writer_push || queues_push) begin
+        tail_q <= tail_q + PAGE_W'(writer_push) + PAGE_W'(queues_push);
+      end
+      if (writer_push || queues_push || pop) begin
+        count_q <= count_q + PAGE_CNT_W'(writer_push) + PAGE_CNT_W'(queues_push) - PAGE_CNT_W'(pop);
+      end
     end
   end
 

@@ -39,6 +39,7 @@ package tg_ibm_pkg;
     logic empty;
     logic voq;
     logic [PORT_W-1:0] port;
+    logic rate_fast;
   } tg_ibm_start_t;
 
   // Continue a read stream with the next head of its VOQ
@@ -83,6 +84,11 @@ package tg_ibm_pkg;
   localparam int unsigned PREFILL_FAST_TO_SLOW = 10;
   localparam int unsigned PREFILL_SLOW_TO_FAST = 7;
   localparam int unsigned PREFILL_SLOW_TO_SLOW = 1;
+  // A stream granted at 10G whose egress went to 25G, beside two other streams.
+  // The 25G ingress row is in sixty-fourths, since sixteenths would ask for more
+  // than the egress FIFO can hold at MTU 9,216.
+  localparam int unsigned PREFILL_FAST_RAISED = 53;
+  localparam int unsigned PREFILL_SLOW_RAISED = 10;
   localparam int unsigned PREFILL_SLACK_WORDS = 8;
 
   // Per-frame write state, where words and last page follow every committed word

@@ -151,23 +151,23 @@ module tg_ibm_queues
       ~stale_mc_map & (mc_class_q[mc_head] ? '1 : ~voq_valid_map);
 
   // Requests
-  tg_arb_req_t req_next;
+  tg_arb_req_t request_next;
   always_comb begin
-    req_next = '0;
+    request_next = '0;
     for (int port = 0; port < NUM_XPORTS; port++) begin
-      req_next.uc_req[port] = queue_valid_q[port] && head_eligible[port][port] &&
+      request_next.uc_req[port] = queue_valid_q[port] && head_eligible[port][port] &&
           egress_enable_map[port] && !stale_voq_map[port] && !head_flush[port];
     end
-    req_next.mc_req = (queue_valid_q[MC_QUEUE] && !head_flush[MC_QUEUE]) ? mc_head_ready : '0;
-    req_next.mc_head_class = mc_class_q[mc_head];
-    req_next.cpu_head_words = frame_state[queue_head_q[CPU_PORT]].words;
+    request_next.mc_req = (queue_valid_q[MC_QUEUE] && !head_flush[MC_QUEUE]) ? mc_head_ready : '0;
+    request_next.mc_head_class = mc_class_q[mc_head];
+    request_next.cpu_head_words = frame_state[queue_head_q[CPU_PORT]].words;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ibm_arb_req <= '0;
     end else begin
-      ibm_arb_req <= req_next;
+      ibm_arb_req <= request_next;
     end
   end
 
@@ -219,6 +219,7 @@ module tg_ibm_queues
     stream_start.empty = !grant_ok;
     stream_start.voq = !arb_ibm_grant.mc;
     stream_start.port = grant_port;
+    stream_start.rate_fast = arb_ibm_grant.rate_fast;
   end
 
   // Chained copies, one a cycle and never beside a grant, which owns the
@@ -239,10 +240,10 @@ module tg_ibm_queues
       logic [NUM_XPORTS-1:0] ready_map;
       map = chain_map[stream];
       if (chain_mc[stream]) begin
-        ready_map = req_next.mc_req & arb_ibm_chain.mc_map;
+        ready_map = request_next.mc_req & arb_ibm_chain.mc_map;
       end else begin
         // A unicast stream's map is its one egress
-        ready_map = req_next.uc_req & arb_ibm_chain.uc_map & ~CPU_BIT;
+        ready_map = request_next.uc_req & arb_ibm_chain.uc_map & ~CPU_BIT;
       end
       chain_ready[stream] = chain_want[stream] && (map != '0) && ((map & ~ready_map) == '0) &&
           !(chain_mc[stream] && drop_candidate[MC_QUEUE]);
@@ -439,10 +440,12 @@ module tg_ibm_queues
         logic sub;
         add = enqueue.valid && enqueue.mc && enqueue.mc_map[port];
         sub = mc_leave_map[port];
-        mc_queue_uc_count_q[port] <= mc_queue_uc_count_q[port] +
-            PAGE_CNT_W'(add && !enqueue.mc_class) - PAGE_CNT_W'(sub && !mc_class_q[mc_head]);
-        mc_queue_mc_count_q[port] <= mc_queue_mc_count_q[port] +
-            PAGE_CNT_W'(add && enqueue.mc_class) - PAGE_CNT_W'(sub && mc_class_q[mc_head]);
+        if (add || sub) begin
+          mc_queue_uc_count_q[port] <= mc_queue_uc_count_q[port] +
+              PAGE_CNT_W'(add && !enqueue.mc_class) - PAGE_CNT_W'(sub && !mc_class_q[mc_head]);
+          mc_queue_mc_count_q[port] <= mc_queue_mc_count_q[port] +
+              PAGE_CNT_W'(add && enqueue.mc_class) - PAGE_CNT_W'(sub && mc_class_q[mc_head]);
+        end
       end
     end
   end
@@ -512,6 +515,7 @@ module tg_ibm_queues
   logic [PAGE_W-1:0] cpu_pop_frame;
   logic [PAGE_CNT_W-1:0] cpu_add;
   logic [PAGE_CNT_W-1:0] cpu_sub;
+  logic cpu_change;
 
   assign cpu_pop = queue_pop[CPU_PORT];
   assign cpu_pop_frame = queue_head_q[CPU_PORT];
@@ -525,6 +529,8 @@ module tg_ibm_queues
       cpu_add = cpu_add + PAGE_CNT_W'(1);
     end
     cpu_sub = cpu_pop ? frame_state[cpu_pop_frame].pages : '0;
+    cpu_change = (enqueue.valid && enqueue.cpu) ||
+        (alloc_event.valid && in_cpu_queue_q[alloc_event.frame]) || cpu_pop;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -532,7 +538,9 @@ module tg_ibm_queues
       cpu_pages_q <= '0;
       in_cpu_queue_q <= '0;
     end else begin
-      cpu_pages_q <= cpu_pages_q + cpu_add - cpu_sub;
+      if (cpu_change) begin
+        cpu_pages_q <= cpu_pages_q + cpu_add - cpu_sub;
+      end
       if (cpu_pop) begin
         in_cpu_queue_q[cpu_pop_frame] <= 1'b0;
       end

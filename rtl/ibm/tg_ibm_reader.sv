@@ -2,12 +2,11 @@
 // its frame word by word, never past the last committed word, into a small
 // prefetch FIFO. One RAM read is issued a cycle, round-robin, skipping the
 // bank the writer holds. The crossbar input takes the bypass beat first, then
-// a stream to a port whose egresses all show room, and a stream to the CPU
-// only when no other stream has a beat to send. A stream that has issued its
-// last word can be handed the next head of its queue, and then keeps its
-// egresses and goes on reading without a release. A unicast stream that will
-// not chain tells the arbiter early that it is ending, and a stream granted
-// behind such a copy reads ahead but sends nothing until its go.
+// the streams whose egresses all show room, round-robin. A stream that has
+// issued its last word can be handed the next head of its queue, and then
+// keeps its egresses and goes on reading without a release. A unicast stream
+// that will not chain tells the arbiter early that it is ending, and a stream
+// granted behind such a copy reads ahead but sends nothing until its go.
 module tg_ibm_reader
   import tg_pkg::*;
   import tg_ibm_pkg::*;
@@ -89,8 +88,8 @@ module tg_ibm_reader
   tg_meta_t stream_meta_q[READ_STREAMS];
   logic [WORD_CNT_W-1:0] stream_word_q[READ_STREAMS];
   logic [PAGE_W-1:0] stream_page_q[READ_STREAMS];
-  logic [STREAM_W-1:0] issue_rr_q;
-  logic [STREAM_W-1:0] out_rr_q;
+  logic [STREAM_W-1:0] issue_pointer_q;
+  logic [STREAM_W-1:0] out_pointer_q;
 
   // Chaining. The issue side moves to the chained frame while the last beats
   // of the previous one still wait in the prefetch FIFO, so the frame and
@@ -102,6 +101,13 @@ module tg_ibm_reader
   logic [CHAIN_COUNT_W-1:0] stream_read_words_q[READ_STREAMS];
   logic [PAGE_W-1:0] stream_out_frame_q[READ_STREAMS];
   tg_meta_t stream_next_meta_q[READ_STREAMS];
+
+  // Raised prefill of each stream's current and chained frame, sent instead
+  // of the header's once the stream's egress runs faster than at its grant
+  logic [WORD_CNT_W-1:0] stream_raised_words_q[READ_STREAMS];
+  logic [WORD_CNT_W-1:0] stream_next_raised_words_q[READ_STREAMS];
+  logic [READ_STREAMS-1:0] stream_raised_q;
+  logic [READ_STREAMS-1:0] stream_raise_now;
 
   // Handover
   logic [READ_STREAMS-1:0] stream_hold_q;
@@ -198,10 +204,10 @@ module tg_ibm_reader
 
   assign issue_any = issue_ready != '0;
   always_comb begin
-    issue_pick = issue_rr_q;
+    issue_pick = issue_pointer_q;
     for (int step = READ_STREAMS - 1; step >= 0; step--) begin
       logic [STREAM_W-1:0] candidate;
-      candidate = stream_after(issue_rr_q, step);
+      candidate = stream_after(issue_pointer_q, step);
       if (issue_ready[candidate]) begin
         issue_pick = candidate;
       end
@@ -253,20 +259,15 @@ module tg_ibm_reader
     end
   end
 
-  // Streams to the CPU reserve no read rate, so they take what the others
-  // leave. The prefill rule counts on this.
-  logic [READ_STREAMS-1:0] out_port_ready;
-  logic [READ_STREAMS-1:0] out_candidates;
-
-  assign out_port_ready = out_ready & ~stream_cpu_q;
-  assign out_candidates = (out_port_ready != '0) ? out_port_ready : out_ready;
+  // A stream to the CPU takes its turn like the others. The arbiter charges it
+  // the 10G read rate, so the prefill rule still holds.
   assign out_any = !bypass_out_valid && (out_ready != '0);
   always_comb begin
-    out_pick = out_rr_q;
+    out_pick = out_pointer_q;
     for (int step = READ_STREAMS - 1; step >= 0; step--) begin
       logic [STREAM_W-1:0] candidate;
-      candidate = stream_after(out_rr_q, step);
-      if (out_candidates[candidate]) begin
+      candidate = stream_after(out_pointer_q, step);
+      if (out_ready[candidate]) begin
         out_pick = candidate;
       end
     end
@@ -284,7 +285,18 @@ module tg_ibm_reader
     end
   end
 
-  assign empty_pending = stream_active_q & stream_empty_q & ~stream_held;
+  // An empty stream is released no sooner than two cycles after its grant, so
+  // the arbiter's request register no longer holds the dropped head.
+  logic [READ_STREAMS-1:0] load_new;
+
+  always_comb begin
+    load_new = '0;
+    if (load_valid_q) begin
+      load_new[load_stream_q] = 1'b1;
+    end
+  end
+
+  assign empty_pending = stream_active_q & stream_empty_q & ~stream_held & ~load_new;
   always_comb begin
     empty_pick = '0;
     for (int stream = READ_STREAMS - 1; stream >= 0; stream--) begin
@@ -309,7 +321,10 @@ module tg_ibm_reader
       ibm_xbar_beat.valid  = 1'b1;
       ibm_xbar_beat.stream = out_pick;
       ibm_xbar_beat.meta   = stream_meta_q[out_pick];
-      ibm_xbar_beat.beat   = fifo_head[out_pick];
+      if (stream_raised_q[out_pick]) begin
+        ibm_xbar_beat.meta.prefill_words = stream_raised_words_q[out_pick];
+      end
+      ibm_xbar_beat.beat = fifo_head[out_pick];
       if (out_last && !out_keep) begin
         ibm_arb_release.valid  = 1'b1;
         ibm_arb_release.stream = out_pick;
@@ -361,6 +376,17 @@ module tg_ibm_reader
   assign stream_end_event.valid = out_last;
   assign stream_end_event.frame = stream_out_frame_q[out_pick];
 
+  // A stream's budget and prefill were taken at its grant. An egress raised to
+  // 25G since then drains the copy faster than that budget guarantees, so the
+  // stream sends the raised prefill from the next cycle on, and keeps doing so
+  // until it starts again.
+  always_comb begin
+    for (int stream = 0; stream < READ_STREAMS; stream++) begin
+      stream_raise_now[stream] = stream_active_q[stream] && !stream_cpu_q[stream] &&
+          !stream_fast_q[stream] && ((stream_map_q[stream] & egress_fast_map) != '0);
+    end
+  end
+
   // Chain offer, once the last word is issued and until the end beat leaves.
   // The read budget was taken at the grant for the egress speed of that time,
   // so a stream whose egresses have changed speed since then is not chained.
@@ -387,26 +413,35 @@ module tg_ibm_reader
   // the read rate left to the stream behind the bypass and the other streams.
   function automatic logic [WORD_CNT_W-1:0] prefill_words(
       input logic source_fast, input logic egress_fast, input logic egress_cpu,
-      input logic [WORD_CNT_W-1:0] mtu_words);
-    localparam int unsigned SCALED_W = WORD_CNT_W + 5;
+      input logic raised, input logic [WORD_CNT_W-1:0] mtu_words);
+    localparam int unsigned SCALED_W = WORD_CNT_W + 7;
     logic [SCALED_W-1:0] words;
     logic [SCALED_W-1:0] scaled;
     logic [SCALED_W-1:0] prefill;
+    logic [SCALED_W-1:0] limit;
     words = SCALED_W'(mtu_words);
-    unique case ({
-      source_fast, egress_fast
+    limit = SCALED_W'(EGRESS_PREFILL_WORDS);
+    unique casez ({
+      raised, source_fast, egress_fast
     })
-      2'b11:   scaled = words * SCALED_W'(PREFILL_FAST_TO_FAST);
-      2'b10:   scaled = words * SCALED_W'(PREFILL_FAST_TO_SLOW);
-      2'b01:   scaled = words * SCALED_W'(PREFILL_SLOW_TO_FAST);
+      3'b11?:  scaled = words * SCALED_W'(PREFILL_FAST_RAISED);
+      3'b10?:  scaled = words * SCALED_W'(PREFILL_SLOW_RAISED);
+      3'b011:  scaled = words * SCALED_W'(PREFILL_FAST_TO_FAST);
+      3'b010:  scaled = words * SCALED_W'(PREFILL_FAST_TO_SLOW);
+      3'b001:  scaled = words * SCALED_W'(PREFILL_SLOW_TO_FAST);
       default: scaled = words * SCALED_W'(PREFILL_SLOW_TO_SLOW);
     endcase
-    prefill = ((scaled + SCALED_W'(15)) >> 4) + SCALED_W'(PREFILL_SLACK_WORDS);
+    if (raised && source_fast) begin
+      prefill = ((scaled + SCALED_W'(63)) >> 6) + SCALED_W'(PREFILL_SLACK_WORDS);
+      limit   = SCALED_W'(EGRESS_RAISED_PREFILL_WORDS);
+    end else begin
+      prefill = ((scaled + SCALED_W'(15)) >> 4) + SCALED_W'(PREFILL_SLACK_WORDS);
+    end
     if (egress_cpu || (prefill > words)) begin
       prefill = words;
     end
-    if (prefill > SCALED_W'(EGRESS_PREFILL_WORDS)) begin
-      prefill = SCALED_W'(EGRESS_PREFILL_WORDS);
+    if (prefill > limit) begin
+      prefill = limit;
     end
     return WORD_CNT_W'(prefill);
   endfunction
@@ -423,6 +458,7 @@ module tg_ibm_reader
   // raised, so the prefill takes the faster of the two ingress speeds.
   tg_meta_t load_meta;
   logic load_ingress_fast;
+  logic [WORD_CNT_W-1:0] load_raised_words;
 
   assign load_ingress_fast = (info_read_data.speed == SPEED_25G) || ingress_fast;
 
@@ -431,12 +467,16 @@ module tg_ibm_reader
     load_meta.cut = load_cut_q;
     load_meta.src_speed = info_read_data.speed;
     load_meta.sof_cycle = info_read_data.sof_cycle;
-    load_meta.prefill_words =
-        prefill_words(load_ingress_fast, load_fast_q, load_cpu_q, info_read_data.mtu_words);
+    load_meta.prefill_words = prefill_words(load_ingress_fast, load_fast_q, load_cpu_q, 1'b0,
+                                            info_read_data.mtu_words);
     load_meta.untag_map = info_read_data.untag_map;
     load_meta.cpu_reason = info_read_data.cpu_reason;
     load_meta.vid = info_read_data.vid;
   end
+
+  // A stream granted at 25G is never raised, and a CPU stream waits for its end
+  assign load_raised_words = (load_fast_q || load_cpu_q) ? load_meta.prefill_words :
+      prefill_words(load_ingress_fast, 1'b1, 1'b0, 1'b1, info_read_data.mtu_words);
 
   // Stream state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -460,9 +500,12 @@ module tg_ibm_reader
         stream_read_words_q[stream] <= '0;
         stream_out_frame_q[stream] <= '0;
         stream_next_meta_q[stream] <= '0;
+        stream_raised_words_q[stream] <= '0;
+        stream_next_raised_words_q[stream] <= '0;
       end
-      issue_rr_q <= '0;
-      out_rr_q <= '0;
+      stream_raised_q <= '0;
+      issue_pointer_q <= '0;
+      out_pointer_q <= '0;
       issue_valid_q <= 1'b0;
       issue_stream_q <= '0;
       issue_beat_q <= '0;
@@ -473,6 +516,7 @@ module tg_ibm_reader
       load_cut_q <= 1'b0;
     end else begin
       stream_hold_q <= stream_held;
+      stream_raised_q <= stream_raised_q | stream_raise_now;
       if (ending_ready != '0) begin
         stream_ending_q[ending_pick] <= 1'b1;
       end
@@ -481,7 +525,7 @@ module tg_ibm_reader
       if (issue_any) begin
         issue_stream_q <= issue_pick;
         issue_beat_q <= issue_beat;
-        issue_rr_q <= stream_after(issue_pick, 1);
+        issue_pointer_q <= stream_after(issue_pick, 1);
         stream_word_q[issue_pick] <= issue_word + WORD_CNT_W'(1);
         stream_page_q[issue_pick] <= issue_page;
         if (stream_read_words_q[issue_pick] != CHAIN_COUNT_W'(CHAIN_WORDS)) begin
@@ -493,7 +537,7 @@ module tg_ibm_reader
       end
 
       if (out_any) begin
-        out_rr_q <= stream_after(out_pick, 1);
+        out_pointer_q <= stream_after(out_pick, 1);
         if (out_last && !out_keep) begin
           stream_active_q[out_pick] <= 1'b0;
         end
@@ -503,6 +547,7 @@ module tg_ibm_reader
               stream_frame_q[out_pick];
           if (stream_chained_q[out_pick] && !(load_valid_q && (load_stream_q == out_pick))) begin
             stream_meta_q[out_pick] <= stream_next_meta_q[out_pick];
+            stream_raised_words_q[out_pick] <= stream_next_raised_words_q[out_pick];
           end
         end
       end
@@ -524,8 +569,9 @@ module tg_ibm_reader
         stream_read_words_q[stream_start.stream] <= '0;
         stream_out_frame_q[stream_start.stream] <= stream_start.frame;
         stream_chained_q[stream_start.stream] <= 1'b0;
-        stream_fast_q[stream_start.stream] <= (stream_start.port_map & egress_fast_map) != '0;
+        stream_fast_q[stream_start.stream] <= stream_start.rate_fast;
         stream_ending_q[stream_start.stream] <= 1'b0;
+        stream_raised_q[stream_start.stream] <= 1'b0;
       end
 
       // Chained frame on the issue side
@@ -541,20 +587,22 @@ module tg_ibm_reader
       load_valid_q <= stream_start.valid || stream_chain.valid;
       if (stream_start.valid) begin
         load_stream_q <= stream_start.stream;
-        load_fast_q <= (stream_start.port_map & egress_fast_map) != '0;
+        load_fast_q <= stream_start.rate_fast;
         load_cpu_q <= stream_start.port_map[CPU_PORT];
         load_cut_q <= stream_start.cut;
       end else if (stream_chain.valid) begin
         load_stream_q <= stream_chain.stream;
-        load_fast_q <= (stream_map_q[stream_chain.stream] & egress_fast_map) != '0;
+        load_fast_q <= stream_fast_q[stream_chain.stream];
         load_cpu_q <= 1'b0;
         load_cut_q <= stream_chain.cut;
       end
       if (load_valid_q) begin
         if (load_next) begin
           stream_next_meta_q[load_stream_q] <= load_meta;
+          stream_next_raised_words_q[load_stream_q] <= load_raised_words;
         end else begin
           stream_meta_q[load_stream_q] <= load_meta;
+          stream_raised_words_q[load_stream_q] <= load_raised_words;
         end
       end
     end

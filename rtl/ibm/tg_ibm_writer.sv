@@ -24,6 +24,7 @@ module tg_ibm_writer
     input logic rx_beat_valid,
     input tg_beat_t rx_beat,
     input logic [CYCLE_W-1:0] rx_sof_cycle,
+    input logic [CYCLE_W-1:0] cycle_now,
     input tg_fwd_t fwd,
     input tg_grant_t arb_ibm_grant,
     // verilator lint_on UNUSEDSIGNAL
@@ -168,6 +169,43 @@ module tg_ibm_writer
   assign data_write = rx_data && current_admitted_q && !current_truncated_q && !page_missing;
   assign free_pop = (rx_header && admit) || (page_needed && !page_missing);
 
+  // Receive speed rise. Copies whose read began at 10G have a prefill worked
+  // out for a 10G bypass, so no frame takes the fast path for RISE_HOLD_CYCLES
+  // from the SOF of the first 25G frame after a 10G one. The age counts
+  // cycles since that SOF and saturates far past the window.
+  localparam int unsigned RISE_HOLD_CYCLES = 4096;
+  localparam int unsigned RISE_AGE_W = $clog2(RISE_HOLD_CYCLES) + 2;
+  localparam logic [RISE_AGE_W-1:0] RISE_AGE_MAX = '1;
+
+  tg_speed_e last_speed_q;
+  logic [RISE_AGE_W-1:0] rise_age_q;
+  logic current_rise_hold_q;
+  logic rise_now;
+  logic [CYCLE_W-1:0] header_age;
+  logic [RISE_AGE_W-1:0] rise_age_next;
+
+  assign header_age = cycle_now - rx_sof_cycle;
+  assign rise_now = rx_header && (cfg.speed == SPEED_25G) && (last_speed_q == SPEED_10G);
+  assign rise_age_next = (rise_age_q == RISE_AGE_MAX) ? rise_age_q : rise_age_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_speed_q <= SPEED_25G;
+      rise_age_q <= RISE_AGE_MAX;
+      current_rise_hold_q <= 1'b0;
+    end else begin
+      rise_age_q <= rise_age_next;
+      if (rx_header) begin
+        last_speed_q <= cfg.speed;
+        current_rise_hold_q <= rise_now ||
+            (rise_age_q < RISE_AGE_W'(RISE_HOLD_CYCLES) + RISE_AGE_W'(header_age));
+      end
+      if (rise_now) begin
+        rise_age_q <= RISE_AGE_W'(header_age) + 1'b1;
+      end
+    end
+  end
+
   // Fast-path request
   logic fwd_first;
   logic fwd_final;
@@ -176,14 +214,30 @@ module tg_ibm_writer
   logic [NUM_XPORTS-1:0] class_busy_map;
   logic [NUM_XPORTS-1:0] fast_map;
 
+  // Own committed speed of D - 2
+  logic port_fast_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_fast_seen_q <= 1'b1;
+    end else begin
+      port_fast_seen_q <= egress_fast_map[PORT];
+    end
+  end
+
   assign fwd_first = fwd.valid && current_active_q && !current_first_seen_q;
-  assign fwd_final = fwd.valid && fwd.final_dec && current_active_q && !current_final_known_q;
+  assign fwd_final = fwd.valid && fwd.final_decision && current_active_q && !current_final_known_q;
   assign speed_match_map = (current_speed_q == SPEED_25G) ? egress_fast_map : ~egress_fast_map;
   assign class_busy_map = fwd.mc_class ? mc_queue_mc_map : (voq_busy_map | mc_queue_uc_map);
   assign fast_map = fwd.port_map & ~CPU_BIT & speed_match_map & egress_enable_map & ~class_busy_map;
-  // The bypass is cut-through, so a store-and-forward ingress never asks for it
+  // The bypass is cut-through, so a store-and-forward ingress never asks for it.
+  // The arbiter grants only where its speed map of D - 2 gives the egress the
+  // ingress port's speed, so we also ask that the port still ran at the frame's
+  // speed in D - 2. Otherwise two COMMITs could move both ports away by D - 2
+  // and bring the egress back by D - 1, and both checks would pass.
   assign fast_ok = !IS_CPU && current_cut_through_q && fwd_first && !fwd.drop &&
-      bypass_collecting && stream_free && !in_reset && (fast_map != '0);
+      bypass_collecting && stream_free && !in_reset && !current_rise_hold_q && (fast_map != '0) &&
+      (port_fast_seen_q == (current_speed_q == SPEED_25G));
 
   always_comb begin
     ibm_arb_fast_req = '0;
@@ -371,7 +425,7 @@ module tg_ibm_writer
 
       if (fwd_first) begin
         current_first_seen_q   <= 1'b1;
-        current_first_early_q  <= !fwd.final_dec;
+        current_first_early_q  <= !fwd.final_decision;
         current_fast_pending_q <= fast_ok;
       end
       if (current_fast_pending_q) begin
