@@ -22,9 +22,10 @@ module tg_egress_chk
     input logic [FR_W-1:0] fr_ahead,
     input tg_trailer_e cfg_trailer,
     input logic start_taken,
-    input logic end_step,
-    input logic end_short,
-    input tg_trailer_e end_trailer,
+    input logic end_edit,
+    input logic offer_refresh,
+    input logic offer_taken,
+    input tg_trailer_e edit_trailer,
     input logic start_early_q,
     input logic [1:0] start_owed_q
 );
@@ -40,10 +41,24 @@ module tg_egress_chk
     end
   end
 
+  // A short runt's end is edited when the strobe takes the words offered in
+  // the cycle before, with the mode they were formed for
+  tg_trailer_e offer_trailer_q;
+  logic end_step;
+  tg_trailer_e end_trailer;
+
+  always_ff @(posedge clk) begin
+    if (offer_refresh) begin
+      offer_trailer_q <= edit_trailer;
+    end
+  end
+
+  assign end_step = end_edit || offer_taken;
+  assign end_trailer = offer_taken ? offer_trailer_q : edit_trailer;
+
   // Modes taken by /S/ strobes whose frame end the editor has not edited yet.
   // The count goes below zero for a frame that ends before its /S/ leaves,
-  // whose mode is then checked at the strobe. A runt with fewer than two words
-  // sent at its end takes another set and is not checked.
+  // whose mode is then checked at the strobe.
   tg_trailer_e taken_q[2];
   int taken_count_q;
   logic ended_check_q;
@@ -55,7 +70,7 @@ module tg_egress_chk
     end else if (port_off) begin
       ended_check_q <= 1'b0;
     end else if (end_step && !start_taken && taken_count_q == 0) begin
-      ended_check_q   <= !end_short;
+      ended_check_q   <= 1'b1;
       ended_trailer_q <= end_trailer;
     end else if (start_taken && taken_count_q < 0) begin
       ended_check_q <= 1'b0;
@@ -95,6 +110,11 @@ module tg_egress_chk
   a_end_trailer :
   assert property (@(posedge clk) disable iff (!rst_n || port_off)
                    (end_step && taken_count_q > 0) |-> (end_trailer == taken_q[0]));
+
+  a_end_at_start_trailer :
+  assert property (@(posedge clk) disable iff (!rst_n || port_off)
+                   (end_step && start_taken && taken_count_q == 0) |->
+                   (end_trailer == trailer_past_q[TX_SET_LEAD-1]));
 
   // At most one /S/ of a frame not yet read, and none while one is owed
   a_start_taken_count :
@@ -149,9 +169,10 @@ bind tg_egress tg_egress_chk u_egress_chk (
     .fr_ahead(time_now.fr_ahead),
     .cfg_trailer(cfg.trailer),
     .start_taken(start_taken),
-    .end_step(u_editor.step && u_editor.end_active),
-    .end_short(32'(u_editor.sent_q) < 2 * tg_pkg::LANES),
-    .end_trailer(u_editor.trailer_mode),
+    .end_edit(u_editor.step && u_editor.end_active),
+    .offer_refresh(u_editor.offer_refresh),
+    .offer_taken(u_editor.offer_taken),
+    .edit_trailer(u_editor.trailer_mode),
     .start_early_q(u_editor.u_settings.start_early_q),
     .start_owed_q(u_editor.u_settings.start_owed_q)
 );

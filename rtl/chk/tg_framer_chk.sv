@@ -16,6 +16,10 @@ module tg_framer_chk
     input logic [QUEUE_W-1:0] queue_count_q,
     input logic payload_valid,
     input logic payload_ready,
+    input logic payload_offer,
+    input logic payload_take,
+    input logic queue_push,
+    input logic out_start_q,
     input logic launch_valid,
     input logic armed_q,
     input logic in_frame_q
@@ -52,6 +56,16 @@ module tg_framer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    (payload_valid && payload_ready) |-> (queue_count_q < QUEUE_W'(QUEUE_DEPTH)));
 
+  // An offered word is never queued, and the strobe that takes /S/ takes it,
+  // which the editor counts on without asking
+  a_offer_unqueued :
+  assert property (@(posedge clk) disable iff (!rst_n) (payload_offer |-> !queue_push));
+
+  a_offer_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || framer_flush)
+                   (payload_valid && payload_offer && out_start_q && pcs_tx_strobe && in_frame_q)
+                   |-> payload_take);
+
   // Launch finds framer idle
   a_launch_alone :
   assert property (@(posedge clk) disable iff (!rst_n || framer_flush)
@@ -73,6 +87,10 @@ bind tg_framer tg_framer_chk #(
     .queue_count_q(queue_count_q),
     .payload_valid(payload_valid),
     .payload_ready(payload_ready),
+    .payload_offer(payload_offer),
+    .payload_take(payload_take),
+    .queue_push(queue_push),
+    .out_start_q(out_start_q),
     .launch_valid(launch.valid),
     .armed_q(armed_q),
     .in_frame_q(in_frame_q)

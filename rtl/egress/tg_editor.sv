@@ -15,8 +15,8 @@ module tg_editor
 
     input logic editor_flush,
     input tg_tx_set_t [TX_SET_LEAD:0] tx_history,
-    input logic [7:0] device_id,
     input logic start_waiting,
+    input logic start_gap,
     input logic start_taken,
     input logic start_lane8,
     input tg_speed_e port_speed,
@@ -34,6 +34,7 @@ module tg_editor
 
     output logic payload_valid,
     output tg_beat_t payload,
+    output logic payload_offer,
     input logic payload_ready,
 
     output logic editor_idle,
@@ -50,6 +51,7 @@ module tg_editor
   localparam int unsigned TAIL_W = 7;
   localparam logic [15:0] TPID_VLAN = 16'h8100;
   localparam int unsigned VLAN_TAG_OFFSET = 12;
+  localparam int unsigned DEVICE_ID_BYTE = 10;
 
   typedef enum logic [1:0] {
     EDIT_IDLE,
@@ -74,6 +76,7 @@ module tg_editor
   logic untagged_q;
   logic err_q;
   logic [TRAILER_BYTES-1:0][7:0] trailer_bytes_q;
+  logic [TRAILER_BYTES-1:0][7:0] trailer_end;
   logic [LEN_W-1:0] sent_q;
   logic [TAIL_W-1:0] tail_length_q;
   logic [TAIL_W-1:0] tail_offset_q;
@@ -100,6 +103,7 @@ module tg_editor
 
   // Frame end
   logic end_active;
+  logic end_word;
   logic end_release;
   logic end_in_word;
   logic end_fill;
@@ -109,7 +113,11 @@ module tg_editor
 
   // Transmit set of the frame, fixed at the strobe that takes its /S/
   logic start_seen;
+  logic start_own;
+  logic start_open;
+  logic pattern_unsure;
   tg_trailer_e trailer_mode;
+  logic [7:0] frame_device_id;
   logic frame_ptp_on;
   logic lead_ptp_on;
   logic ptp_may;
@@ -144,22 +152,39 @@ module tg_editor
   logic stage_ptp_on;
   logic overlap_correction;
   logic overlap_checksum;
-  logic front_overlap_correction;
-  logic front_overlap_checksum;
-  logic [LANES-1:0] front_correction_hit;
-  logic [LANES-1:0][2:0] front_correction_byte;
-  logic [LANES-1:0] front_checksum_hit;
-  logic [LANES-1:0] front_checksum_byte;
+
+  // Where a word takes the new correctionField and checksum bytes
+  typedef struct packed {
+    logic overlap_correction;
+    logic overlap_checksum;
+    logic [LANES-1:0] correction_hit;
+    logic [LANES-1:0][2:0] correction_byte;
+    logic [LANES-1:0] checksum_hit;
+    logic [LANES-1:0] checksum_byte;
+  } tg_patch_lanes_t;
+
+  tg_patch_lanes_t front_patch;
+
+  // First words of a short runt, offered for the next strobe
+  logic offer_mode;
+  logic offer_refresh;
+  logic offer_taken;
+  logic [TAIL_W:0] offer_total;
+  tg_beat_t offer_second;
+  tg_edit_state_e offer_state;
+  logic stage_offer_q;
+  tg_beat_t stage_next_q;
+  logic stage_next_valid_q;
+  tg_edit_state_e offer_state_q;
+  logic [TAIL_W-1:0] offer_tail_length_q;
+  logic [TAIL_W-1:0] offer_pad_length_q;
+  logic [TAIL_W-1:0] offer_tail_offset_q;
+  logic [7:0] offer_device_id_q;
 
   // Output register
   logic stage_valid_q;
   tg_beat_t stage_beat_q;
-  logic stage_overlap_correction_q;
-  logic stage_overlap_checksum_q;
-  logic [LANES-1:0] stage_correction_hit_q;
-  logic [LANES-1:0][2:0] stage_correction_byte_q;
-  logic [LANES-1:0] stage_checksum_hit_q;
-  logic [LANES-1:0] stage_checksum_byte_q;
+  tg_patch_lanes_t stage_patch_q;
   logic stage_live;
   logic stage_take;
   logic stage_ready;
@@ -189,7 +214,7 @@ module tg_editor
     end
     head_trailer[8]  = head_hdr.tod_frac[15:8];
     head_trailer[9]  = head_hdr.tod_frac[7:0];
-    head_trailer[10] = device_id;
+    head_trailer[DEVICE_ID_BYTE] = 8'h00;
     head_trailer[11] = 8'(fifo_head.src_port);
   end
 
@@ -210,6 +235,12 @@ module tg_editor
     end
     return trailer_padded[trailer_index[3:0]];
   endfunction
+
+  // DEVICE_ID goes in at the frame's end with the rest of its transmit set
+  always_comb begin
+    trailer_end = trailer_bytes_q;
+    trailer_end[DEVICE_ID_BYTE] = frame_device_id;
+  end
 
   // Chunk of body or tail bytes
   always_comb begin
@@ -268,14 +299,16 @@ module tg_editor
     end
   end
 
-  // A short frame whose /S/ has not left ends with the set of four cycles
-  // before, to avoid an underrun of its next word, and keeps that set. Only
-  // runts of about 35 bytes are this short. A frame whose /S/ waits to leave
-  // ends as soon as its set is sure.
-  assign end_release = start_seen || set_known_early || (sent_q < LEN_W'(2 * LANES));
+  // A frame whose /S/ waits to leave ends as soon as its set is sure, at the
+  // latest in the cycle of its /S/ strobe, which is in time for the framer
+  // once a word of it has gone ahead. A runt with no word gone ahead offers
+  // its first words instead (see below).
+  assign end_release = start_seen || ((sent_q != '0) && (set_known_early || start_own));
   assign end_active = ((state_q == EDIT_BODY) && head_is_data && fifo_head.beat.eop &&
                        (start_seen || set_known_early)) ||
       ((state_q == EDIT_END) && end_release);
+  assign end_word = ((state_q == EDIT_BODY) && head_is_data && fifo_head.beat.eop &&
+                     (start_seen || set_known_early)) || (state_q == EDIT_END);
 
   // Step decision
   always_comb begin
@@ -334,12 +367,13 @@ module tg_editor
       end
 
       EDIT_END: begin
+        // The end word is formed in every cycle, for an offer too
+        emit_eop = end_in_word;
+        if (end_in_word) begin
+          emit_nbytes = NBYTES_W'(COUNT_W'(tail_length) + end_count);
+        end
         if (end_release) begin
           emit = 1'b1;
-          emit_eop = end_in_word;
-          if (end_in_word) begin
-            emit_nbytes = NBYTES_W'(COUNT_W'(tail_length) + end_count);
-          end
           residue_count_next = end_residue_next;
           state_next = end_in_word ? EDIT_IDLE : EDIT_TAIL;
           step = stage_ready;
@@ -381,11 +415,11 @@ module tg_editor
     front_beat.err = emit_eop && ((state_q == EDIT_BODY) ? fifo_head.beat.err : err_q);
     front_beat.nbytes = emit_nbytes;
     front_beat.data = merged[LANES-1:0];
-    if (end_active) begin
+    if (end_word) begin
       for (int index = 0; index < LANES; index++) begin
         if (COUNT_W'(index) >= end_count) begin
           front_beat.data[index*8+:8] =
-              tail_byte(TAIL_W'(COUNT_W'(index) - end_count), pad_length, trailer_bytes_q);
+              tail_byte(TAIL_W'(COUNT_W'(index) - end_count), pad_length, trailer_end);
         end
       end
     end
@@ -393,50 +427,112 @@ module tg_editor
 
   // Lanes that take a new correctionField or checksum byte
   always_comb begin
+    logic [LEN_W-1:0] word_end;
+    word_end = sent_q + LEN_W'(LANES);
+    // A frame that ends before its correctionField is complete is left alone,
+    // so its end word cannot wait for a sum that never starts
+    front_patch.overlap_correction = patch_frame && (patch_live || capture) &&
+        correction_out < word_end && correction_out + LEN_W'(8) > sent_q;
+    front_patch.overlap_checksum = patch_frame && (patch_live || capture) && parse.ptp_over_udp &&
+        checksum_out < word_end && checksum_out + LEN_W'(2) > sent_q;
     for (int index = 0; index < LANES; index++) begin
       logic [LEN_W-1:0] correction_index;
       logic [LEN_W-1:0] checksum_index;
       correction_index = sent_q + LEN_W'(index) - correction_out;
       checksum_index = sent_q + LEN_W'(index) - checksum_out;
-      front_correction_hit[index] = patch_frame && (patch_live || capture) &&
+      front_patch.correction_hit[index] = patch_frame && (patch_live || capture) &&
           correction_index < LEN_W'(8);
-      front_correction_byte[index] = correction_index[2:0];
-      front_checksum_hit[index] = patch_frame && (patch_live || capture) &&
+      front_patch.correction_byte[index] = correction_index[2:0];
+      front_patch.checksum_hit[index] = patch_frame && (patch_live || capture) &&
           parse.ptp_over_udp && checksum_index < LEN_W'(2);
-      front_checksum_byte[index] = checksum_index[0];
+      front_patch.checksum_byte[index] = checksum_index[0];
     end
   end
 
-  // Output register
-  assign stage_ready = !stage_valid_q || stage_take;
+  // Short runt offer. A runt whose end reaches us before any word of it has
+  // gone ahead and before its /S/ strobe needs its first word in the framer
+  // at that strobe, and the word depends on the set the strobe selects. So
+  // in every cycle we offer the first word for the set of the next cycle's
+  // strobe, and keep the second word of that set behind it. The framer takes
+  // the offer only at the strobe that takes /S/, and we then move on by both
+  // words at once.
+  assign offer_mode = (state_q == EDIT_END) && (sent_q == '0) && start_open;
+  assign offer_taken = offer_mode && stage_valid_q && stage_offer_q && start_own;
+  assign offer_refresh = offer_mode && !start_own;
+  assign offer_total = (TAIL_W + 1)'(tail_length) + (TAIL_W + 1)'(end_count);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_valid_q <= 1'b0;
-    end else if (editor_flush) begin
-      stage_valid_q <= 1'b0;
-    end else if (stage_ready) begin
-      stage_valid_q <= emit;
+  always_comb begin
+    offer_second = '0;
+    offer_second.eop = (offer_total <= (TAIL_W + 1)'(2 * LANES));
+    offer_second.err = offer_second.eop && err_q;
+    offer_second.nbytes = offer_second.eop ? NBYTES_W'(offer_total - (TAIL_W + 1)'(LANES)) :
+        NBYTES_W'(LANES);
+    for (int index = 0; index < LANES; index++) begin
+      if (COUNT_W'(LANES + index) < end_count) begin
+        offer_second.data[index*8+:8] = merged[LANES+index];
+      end else begin
+        offer_second.data[index*8+:8] =
+            tail_byte(TAIL_W'(COUNT_W'(LANES + index) - end_count), pad_length, trailer_end);
+      end
+    end
+    if (end_in_word || offer_second.eop) begin
+      offer_state = EDIT_IDLE;
+    end else begin
+      offer_state = EDIT_TAIL;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_ready && emit) begin
-      stage_beat_q <= front_beat;
-      stage_overlap_correction_q <= front_overlap_correction;
-      stage_overlap_checksum_q <= front_overlap_checksum;
-      stage_correction_hit_q <= front_correction_hit;
-      stage_correction_byte_q <= front_correction_byte;
-      stage_checksum_hit_q <= front_checksum_hit;
-      stage_checksum_byte_q <= front_checksum_byte;
+    if (offer_refresh) begin
+      stage_next_q <= offer_second;
+      offer_state_q <= offer_state;
+      offer_tail_length_q <= tail_length;
+      offer_pad_length_q <= pad_length;
+      offer_tail_offset_q <= TAIL_W'(COUNT_W'(2 * LANES) - end_count);
+      offer_device_id_q <= frame_device_id;
+    end
+  end
+
+  // Output register. An offer that was not taken is replaced.
+  assign stage_ready = !stage_valid_q || stage_take || stage_offer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      stage_offer_q <= 1'b0;
+      stage_next_valid_q <= 1'b0;
+    end else if (editor_flush) begin
+      stage_valid_q <= 1'b0;
+      stage_offer_q <= 1'b0;
+      stage_next_valid_q <= 1'b0;
+    end else if (offer_taken) begin
+      stage_valid_q <= stage_next_valid_q;
+      stage_offer_q <= 1'b0;
+    end else if (offer_refresh) begin
+      stage_valid_q <= 1'b1;
+      stage_offer_q <= 1'b1;
+      stage_next_valid_q <= !end_in_word;
+    end else if (stage_ready) begin
+      stage_valid_q <= emit;
+      stage_offer_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offer_taken) begin
+      stage_beat_q  <= stage_next_q;
+      stage_patch_q <= '0;
+    end else if (offer_refresh || (stage_ready && emit)) begin
+      stage_beat_q  <= front_beat;
+      stage_patch_q <= front_patch;
     end
   end
 
   // A frame found too short after its word was taken leaves that word as it
   // was, as it would have if the word had come later
   assign stage_live = captured_q && !cancel_q;
-  assign overlap_correction = stage_overlap_correction_q && stage_live;
-  assign overlap_checksum = stage_overlap_checksum_q && stage_live;
+  assign overlap_correction = stage_patch_q.overlap_correction && stage_live;
+  assign overlap_checksum = stage_patch_q.overlap_checksum && stage_live;
   assign emit_overlap = overlap_correction || overlap_checksum;
 
   // A word that holds the fields waits until the frame's set is known, and
@@ -450,17 +546,18 @@ module tg_editor
       ((!overlap_correction || correction_ready) && (!overlap_checksum || checksum_ready))));
 
   assign payload_valid = stage_valid_q && patch_ready;
-  assign stage_take = payload_valid && payload_ready;
+  assign payload_offer = stage_offer_q;
+  assign stage_take = payload_valid && payload_ready && !stage_offer_q;
 
   always_comb begin
     payload = stage_beat_q;
     for (int index = 0; index < LANES; index++) begin
-      if (stage_ptp_on && stage_live && stage_correction_hit_q[index]) begin
-        payload.data[index*8+:8] = new_correction[63-stage_correction_byte_q[index]*8-:8];
+      if (stage_ptp_on && stage_live && stage_patch_q.correction_hit[index]) begin
+        payload.data[index*8+:8] = new_correction[63-stage_patch_q.correction_byte[index]*8-:8];
       end
-      if (stage_ptp_on && stage_live && stage_checksum_hit_q[index]) begin
+      if (stage_ptp_on && stage_live && stage_patch_q.checksum_hit[index]) begin
         payload.data[index*8+:8] =
-            stage_checksum_byte_q[index] ? new_checksum[7:0] : new_checksum[15:8];
+            stage_patch_q.checksum_byte[index] ? new_checksum[7:0] : new_checksum[15:8];
       end
     end
   end
@@ -509,6 +606,15 @@ module tg_editor
       end
       if (short_after) begin
         cancel_q <= 1'b1;
+      end
+      if (offer_taken) begin
+        state_q <= offer_state_q;
+        residue_count_q <= '0;
+        sop_pending_q <= 1'b0;
+        sent_q <= LEN_W'(stage_next_valid_q ? 2 * LANES : LANES);
+        tail_length_q <= offer_tail_length_q;
+        pad_length_q <= offer_pad_length_q;
+        tail_offset_q <= offer_tail_offset_q;
       end
       if (step) begin
         state_q <= state_next;
@@ -569,6 +675,12 @@ module tg_editor
     if (step && state_q == EDIT_IDLE && head_is_header) begin
       trailer_bytes_q <= head_trailer;
     end
+    if (step && end_active) begin
+      trailer_bytes_q[DEVICE_ID_BYTE] <= frame_device_id;
+    end
+    if (offer_taken) begin
+      trailer_bytes_q[DEVICE_ID_BYTE] <= offer_device_id_q;
+    end
   end
 
   // Frame parse
@@ -627,24 +739,13 @@ module tg_editor
     end
   end
 
-  always_comb begin
-    logic [LEN_W-1:0] word_end;
-    word_end = sent_q + LEN_W'(LANES);
-    // A frame that ends before its correctionField is complete is left alone,
-    // so its end word cannot wait for a sum that never starts
-    front_overlap_correction = patch_frame && (patch_live || capture) &&
-        correction_out < word_end && correction_out + LEN_W'(8) > sent_q;
-    front_overlap_checksum = patch_frame && (patch_live || capture) && parse.ptp_over_udp &&
-        checksum_out < word_end && checksum_out + LEN_W'(2) > sent_q;
-  end
-
   tg_ptp_patch u_patch (
       .clk(clk),
       .rst_n(rst_n),
       .patch_flush(editor_flush),
       .frame_start(step && state_q == EDIT_IDLE && head_is_header),
       .frame_fr(head_hdr.fr_stamp),
-      .frame_end(stage_take && stage_beat_q.eop),
+      .frame_end((stage_take || offer_taken) && stage_beat_q.eop),
       .start_taken(start_taken),
       .start_lane8(start_lane8),
       .port_speed(port_speed),
@@ -679,8 +780,10 @@ module tg_editor
       !captured_q && (state_q == EDIT_BODY) && (beat_count_q == correction_last[6:4]));
 
   // A runt whose end still waits for its set starts in lane 8, because its
-  // third word would come too late for a lane-0 start
-  assign editor_lane0_ok = !end_word_late;
+  // third word would come too late for a lane-0 start. So does every frame
+  // while the strobe pattern may change, because a word with PTP fields can
+  // then go only after the /S/ strobe, a cycle late for lane 0.
+  assign editor_lane0_ok = !end_word_late && !pattern_unsure;
 
   // Frame's transmit set
   tg_editor_settings u_settings (
@@ -689,12 +792,18 @@ module tg_editor
       .settings_flush(editor_flush),
       .tx_history(tx_history),
       .start_waiting(start_waiting),
+      .start_gap(start_gap),
       .start_taken(start_taken),
       .frame_start(step && (state_q == EDIT_IDLE) && head_is_header),
       .frame_end(step && end_active),
+      .settings_ahead(offer_mode),
       .start_seen(start_seen),
+      .start_own(start_own),
+      .start_open(start_open),
+      .pattern_unsure(pattern_unsure),
       .set_known_early(set_known_early),
       .trailer_mode(trailer_mode),
+      .frame_device_id(frame_device_id),
       .frame_ptp_on(frame_ptp_on),
       .lead_ptp_on(lead_ptp_on),
       .ptp_may(ptp_may),

@@ -13,13 +13,19 @@ module tg_editor_settings
     input logic settings_flush,
     input tg_tx_set_t [TX_SET_LEAD:0] tx_history,
     input logic start_waiting,
+    input logic start_gap,
     input logic start_taken,
     input logic frame_start,
     input logic frame_end,
+    input logic settings_ahead,
 
     output logic start_seen,
+    output logic start_own,
+    output logic start_open,
+    output logic pattern_unsure,
     output logic set_known_early,
     output tg_trailer_e trailer_mode,
+    output logic [7:0] frame_device_id,
     output logic frame_ptp_on,
     output logic lead_ptp_on,
     output logic ptp_may,
@@ -31,20 +37,26 @@ module tg_editor_settings
   logic start_early_q;
   logic [1:0] start_owed_q;
   logic [1:0] owed_left;
-  logic start_own;
   logic end_unseen;
   // The speed and compensation of these sets are not read here
   /* verilator lint_off UNUSEDSIGNAL */
   tg_tx_set_t frame_set_q;
   tg_tx_set_t early_set_q;
   tg_tx_set_t lead_set;
+  tg_tx_set_t ahead_set;
+  tg_tx_set_t open_set;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A word offered for the strobe of the next cycle takes the set that
+  // strobe would select
   assign lead_set = tx_history[TX_SET_LEAD];
+  assign ahead_set = tx_history[TX_SET_LEAD-1];
+  assign open_set = settings_ahead ? ahead_set : lead_set;
   assign start_own = start_taken && (start_owed_q == '0);
   assign owed_left = start_owed_q - 2'(start_taken && (start_owed_q != '0));
   assign end_unseen = frame_end && !start_seen_q;
-  assign trailer_mode = start_seen_q ? frame_set_q.trailer : lead_set.trailer;
+  assign trailer_mode = start_seen_q ? frame_set_q.trailer : open_set.trailer;
+  assign frame_device_id = start_seen_q ? frame_set_q.device_id : open_set.device_id;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,11 +106,40 @@ module tg_editor_settings
   end
 
   // Fields that change what the editor sends
-  logic [TX_SET_LEAD-1:0][2:0] history_fields;
+  localparam int unsigned FIELDS_W = $bits(tg_trailer_e) + 1 + 8;
+  logic [TX_SET_LEAD-1:0][FIELDS_W-1:0] history_fields;
 
   always_comb begin
     for (int age = 0; age < TX_SET_LEAD; age++) begin
-      history_fields[age] = {tx_history[age].trailer, tx_history[age].ptp_corr};
+      history_fields[age] = {
+        tx_history[age].trailer, tx_history[age].ptp_corr, tx_history[age].device_id
+      };
+    end
+  end
+
+  // Strobe pattern of the port. After a speed change the PCS may switch
+  // pattern at any cycle of the first gap that ends five or more cycles after
+  // the new speed is committed, and a strobe then comes up to six cycles after
+  // the one before. Until an /S/ strobe after such a gap has passed we cannot
+  // bound the strobe that takes a waiting /S/, so no set is known early.
+  localparam int unsigned SWITCH_WAIT = 4;
+  logic pattern_unsure_q;
+  logic [2:0] switch_wait_q;
+  logic speed_change;
+
+  assign speed_change = (tx_history[0].speed != tx_history[1].speed);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pattern_unsure_q <= 1'b0;
+      switch_wait_q <= '0;
+    end else if (speed_change) begin
+      pattern_unsure_q <= 1'b1;
+      switch_wait_q <= 3'(SWITCH_WAIT);
+    end else if (switch_wait_q != '0) begin
+      switch_wait_q <= switch_wait_q - 1'b1;
+    end else if (start_taken && start_gap) begin
+      pattern_unsure_q <= 1'b0;
     end
   end
 
@@ -130,7 +171,7 @@ module tg_editor_settings
   // if every set it may take has the same trailer and PTP fields.
   always_comb begin
     logic frame_unseen;
-    frame_unseen = !start_seen_q && (start_owed_q == '0) && start_waiting;
+    frame_unseen = !start_seen_q && (start_owed_q == '0) && start_waiting && !pattern_unsure_q;
     ptp_off_early = frame_unseen && sets_off_25g_q;
     ptp_on_early = frame_unseen && sets_on_25g_q;
     set_known_early = frame_unseen && (sets_same_25g_q ||
@@ -138,6 +179,8 @@ module tg_editor_settings
   end
 
   assign start_seen   = start_seen_q;
+  assign start_open   = !start_seen_q && (start_owed_q == '0);
+  assign pattern_unsure = pattern_unsure_q;
   assign frame_ptp_on = frame_set_q.ptp_corr;
   assign lead_ptp_on  = lead_set.ptp_corr;
 

@@ -1,7 +1,9 @@
 // Egress path of one line port, made of the egress FIFO, editor and framer.
 // A port that is disabled or in soft reset keeps taking beats from the
-// crossbar and drops them, so every source finishes its transfer. After it
-// comes back it drops beats until the next header.
+// crossbar and drops them, so every source finishes its transfer, and so do
+// connections granted before the stop that still run after the restart.
+// After it comes back it drops beats until the next header. Every copy that
+// is dropped before its /S/ leaves is counted here.
 module tg_egress
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -22,6 +24,7 @@ module tg_egress
     input tg_time_t time_now,
 
     input tg_launch_t arb_egress_launch,
+    input logic arb_egress_stale,
     input tg_xout_t xbar_egress_beat,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic egress_room,
@@ -31,11 +34,21 @@ module tg_egress
     input logic pcs_tx_strobe,
     output tg_xgmii_t pcs_tx_word,
 
-    output tg_tx_evt_t tx_stat_evt
+    output tg_tx_evt_t tx_stat_evt,
+    output logic speed_hold_valid,
+    output logic [PORT_W-1:0] speed_hold_port
 );
 
+  // Cycles after a rise of the committed speed in which the prefill on the
+  // newest beat may still be the reader's old one
+  localparam int unsigned RISE_GUARD_CYCLES = 16;
+  localparam int unsigned RISE_GUARD_W = $clog2(RISE_GUARD_CYCLES + 1);
+
   logic port_off;
+  logic port_off_q;
   logic wait_header_q;
+  logic stale_beat_q;
+  logic beat_drop;
   logic fifo_write;
   tg_egress_entry_t fifo_wdata;
   tg_launch_t launch;
@@ -52,6 +65,7 @@ module tg_egress
   logic desc_ready;
   logic payload_valid;
   tg_beat_t payload;
+  logic payload_offer;
   logic payload_ready;
   logic editor_idle;
   logic editor_in_body;
@@ -61,6 +75,28 @@ module tg_egress
   logic [WORD_CNT_W-1:0] editor_prefill_words;
 
   logic framer_idle;
+  tg_tx_evt_t framer_stat_evt;
+
+  // Copies whose header is in but whose /S/ has not left. A bypass /S/ may
+  // leave before its header arrives, so the count can dip below zero.
+  localparam int unsigned UNSENT_W = DISCARD_W + 1;
+  logic signed [UNSENT_W-1:0] unsent_q;
+  logic signed [UNSENT_W-1:0] unsent_now;
+  logic signed [UNSENT_W-1:0] unsent_left;
+  logic header_in;
+  logic header_drop;
+  logic stop_start;
+  logic [DISCARD_W-1:0] discard_count;
+  logic [DISCARD_W-1:0] discard_q;
+
+  // Launch threshold
+  logic [WORD_CNT_W-1:0] beat_prefill_q;
+  logic [WORD_CNT_W-1:0] launch_prefill_words;
+  logic [RISE_GUARD_W-1:0] rise_guard_q;
+  logic rise_beat_wait_q;
+  logic speed_fast_recent;
+  logic speed_rise;
+  logic hold_full;
 
   // Committed transmit set, indexed by its age in cycles
   tg_tx_set_t [TX_SET_LEAD:0] tx_history;
@@ -69,6 +105,8 @@ module tg_egress
   logic start_waiting;
   logic start_taken;
   logic start_lane8;
+  logic start_gap;
+  logic term_before_start;
   // The departure stamp has no consumer in the egress. The transparent
   // clock forms the same free-running sum three cycles sooner, and the checker
   // compares the two.
@@ -77,19 +115,65 @@ module tg_egress
   tg_departure_t departure;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Discard state
+  // Discard state. The arbiter marks a connection granted before a stop, and
+  // its beats reach us a cycle after the connection selects them.
   assign port_off = ctl.soft_reset || !ctl.enable;
-  assign fifo_write = xbar_egress_beat.valid && !port_off &&
+  assign beat_drop = port_off || stale_beat_q;
+  assign fifo_write = xbar_egress_beat.valid && !beat_drop &&
       (!wait_header_q || xbar_egress_beat.beat.hdr);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_header_q <= 1'b1;
-    end else if (port_off) begin
-      wait_header_q <= 1'b1;
-    end else if (xbar_egress_beat.valid && xbar_egress_beat.beat.hdr) begin
-      wait_header_q <= 1'b0;
+      stale_beat_q  <= 1'b0;
+      port_off_q    <= 1'b0;
+    end else begin
+      stale_beat_q <= arb_egress_stale;
+      port_off_q   <= port_off;
+      if (port_off) begin
+        wait_header_q <= 1'b1;
+      end else if (fifo_write && xbar_egress_beat.beat.hdr) begin
+        wait_header_q <= 1'b0;
+      end
     end
+  end
+
+  // Discard count. The stop drops every copy not yet started at once, and a
+  // header dropped later first settles a bypass copy that started without it.
+  assign header_in = fifo_write && xbar_egress_beat.beat.hdr;
+  assign header_drop = xbar_egress_beat.valid && xbar_egress_beat.beat.hdr && beat_drop;
+  assign stop_start = port_off && !port_off_q;
+  assign unsent_now = unsent_q + UNSENT_W'(header_in) - UNSENT_W'(start_taken);
+
+  always_comb begin
+    unsent_left   = unsent_now;
+    discard_count = '0;
+    if (stop_start && unsent_now > 0) begin
+      discard_count = DISCARD_W'(unsent_now);
+      unsent_left   = '0;
+    end
+    if (header_drop) begin
+      if (unsent_left < 0) begin
+        unsent_left = unsent_left + UNSENT_W'(1);
+      end else begin
+        discard_count = discard_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsent_q  <= '0;
+      discard_q <= '0;
+    end else begin
+      unsent_q  <= unsent_left;
+      discard_q <= discard_count;
+    end
+  end
+
+  always_comb begin
+    tx_stat_evt = framer_stat_evt;
+    tx_stat_evt.discarded = discard_q;
   end
 
   assign fifo_wdata.src_port = xbar_egress_beat.src_port;
@@ -106,6 +190,7 @@ module tg_egress
     tx_history[0].ptp_corr = cfg.ptp_corr;
     tx_history[0].speed = cfg.speed;
     tx_history[0].tx_comp = cfg.tx_comp;
+    tx_history[0].device_id = global_cfg.device_id;
     tx_history[TX_SET_LEAD:1] = tx_history_q;
   end
 
@@ -114,6 +199,55 @@ module tg_egress
       tx_history_q <= '0;
     end else begin
       tx_history_q <= tx_history[TX_SET_LEAD-1:0];
+    end
+  end
+
+  // Launch threshold. The reader raises the prefill of a stream whose egress
+  // went to 25G after its grant, on every beat from then on, so the newest
+  // beat's figure counts besides the header's. After a rise we ask for the
+  // largest raised figure or the frame's end until a beat written after the
+  // guard has brought the reader's new figure, because a slow stream may send
+  // nothing for longer than the guard. A fast-path copy held back by a rise
+  // then waits for the full threshold.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_prefill_q   <= '0;
+      rise_guard_q     <= '0;
+      rise_beat_wait_q <= 1'b0;
+    end else begin
+      if (port_off) begin
+        beat_prefill_q <= '0;
+      end else if (fifo_write) begin
+        beat_prefill_q <= fifo_wdata.prefill_words;
+      end
+      if (speed_rise) begin
+        rise_guard_q     <= RISE_GUARD_W'(RISE_GUARD_CYCLES);
+        rise_beat_wait_q <= 1'b1;
+      end else begin
+        if (rise_guard_q != '0) begin
+          rise_guard_q <= rise_guard_q - 1'b1;
+        end
+        if ((rise_guard_q == '0) && fifo_write) begin
+          rise_beat_wait_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign speed_fast_recent = (tx_history[0].speed == SPEED_25G) ||
+      (tx_history[1].speed == SPEED_25G) || (tx_history[2].speed == SPEED_25G);
+
+  assign speed_rise = (tx_history[0].speed == SPEED_25G) && (tx_history[1].speed == SPEED_10G);
+
+  always_comb begin
+    if (speed_rise || rise_beat_wait_q) begin
+      launch_prefill_words = WORD_CNT_W'(EGRESS_RAISED_PREFILL_WORDS);
+    end else if (hold_full) begin
+      launch_prefill_words = WORD_CNT_W'(EGRESS_PREFILL_WORDS);
+    end else if (beat_prefill_q > editor_prefill_words) begin
+      launch_prefill_words = beat_prefill_q;
+    end else begin
+      launch_prefill_words = editor_prefill_words;
     end
   end
 
@@ -133,7 +267,7 @@ module tg_egress
       .fifo_head_valid(fifo_head_valid),
       .fifo_room(egress_room),
       .fifo_empty(fifo_empty),
-      .fifo_prefill_words(editor_prefill_words),
+      .fifo_prefill_words(launch_prefill_words),
       .fifo_eop_held(fifo_eop_held),
       .fifo_prefilled(fifo_prefilled)
   );
@@ -143,8 +277,8 @@ module tg_egress
       .rst_n(rst_n),
       .editor_flush(port_off),
       .tx_history(tx_history),
-      .device_id(global_cfg.device_id),
       .start_waiting(start_waiting),
+      .start_gap(start_gap),
       .start_taken(start_taken),
       .start_lane8(start_lane8),
       .port_speed(cfg.speed),
@@ -159,6 +293,7 @@ module tg_egress
       .desc_ready(desc_ready),
       .payload_valid(payload_valid),
       .payload(payload),
+      .payload_offer(payload_offer),
       .payload_ready(payload_ready),
       .editor_idle(editor_idle),
       .editor_in_body(editor_in_body),
@@ -179,13 +314,18 @@ module tg_egress
       .desc_ready(desc_ready),
       .payload_valid(payload_valid),
       .payload(payload),
+      .payload_offer(payload_offer),
       .payload_ready(payload_ready),
       .stored_ready((fifo_eop_held || fifo_prefilled || !editor_in_body) && editor_launch_ok &&
                     editor_lane0_ok),
       .stored_lane8_ready((fifo_eop_held || fifo_prefilled || !editor_in_body) && editor_lane8_ok),
+      .speed_fast_recent(speed_fast_recent),
+      .hold_full(hold_full),
+      .speed_hold_valid(speed_hold_valid),
+      .speed_hold_port(speed_hold_port),
       .pcs_tx_strobe(pcs_tx_strobe),
       .pcs_tx_word(pcs_tx_word),
-      .tx_stat_evt(tx_stat_evt),
+      .tx_stat_evt(framer_stat_evt),
       .framer_idle(framer_idle)
   );
 
@@ -195,6 +335,19 @@ module tg_egress
   assign start_waiting = start_lane8 ||
       (pcs_tx_word.ctrl[0] && pcs_tx_word.data[7:0] == XGMII_START);
   assign start_taken = pcs_tx_strobe && start_waiting;
+
+  // A lane-8 /S/ in the word of the previous /T/ leaves no gap, where the
+  // PCS model could still change its pattern
+  always_comb begin
+    term_before_start = 1'b0;
+    for (int lane = 0; lane < LANES / 2; lane++) begin
+      if (pcs_tx_word.ctrl[lane] && (pcs_tx_word.data[lane*8+:8] == XGMII_TERM)) begin
+        term_before_start = 1'b1;
+      end
+    end
+  end
+
+  assign start_gap = start_waiting && !(start_lane8 && term_before_start);
 
   tg_departure_stamp u_stamp (
       .clk(clk),

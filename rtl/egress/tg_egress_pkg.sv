@@ -75,13 +75,15 @@ package tg_egress_pkg;
     logic [FR_W-1:0] fr;
   } tg_departure_t;
 
-  // Transmit half of the committed set. A copy leaves with the set as it
-  // stood TX_SET_LEAD cycles before the strobe that takes its /S/.
+  // Transmit half of the committed set, with the DEVICE_ID that trailers
+  // carry. A copy leaves with the set as it stood TX_SET_LEAD cycles before
+  // the strobe that takes its /S/.
   typedef struct packed {
     tg_trailer_e trailer;
     logic ptp_corr;
     tg_speed_e speed;
     logic [31:0] tx_comp;
+    logic [7:0] device_id;
   } tg_tx_set_t;
 
   localparam int unsigned TX_SET_LEAD = 4;

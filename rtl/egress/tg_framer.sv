@@ -4,7 +4,8 @@
 // a gap set by the deficit idle count, and cut frames start in lane 8 at their
 // launch cycle, before their data is here. While a frame is open an empty
 // output register holds an /E/ /T/ word, so a late word ends the frame as bad
-// instead of sending idles inside it.
+// instead of sending idles inside it. A frame is counted once the strobe takes
+// its /T/, so a stop that cuts it short counts it as stomped instead.
 module tg_framer
   import tg_pkg::*;
   import tg_egress_pkg::*;
@@ -25,10 +26,17 @@ module tg_framer
 
     input logic payload_valid,
     input tg_beat_t payload,
+    // A word offered only for the strobe that takes /S/, never queued
+    input logic payload_offer,
     output logic payload_ready,
 
     input logic stored_ready,
     input logic stored_lane8_ready,
+    // Some committed speed of the last three cycles is 25G
+    input logic speed_fast_recent,
+    output logic hold_full,
+    output logic speed_hold_valid,
+    output logic [PORT_W-1:0] speed_hold_port,
 
     input logic pcs_tx_strobe,
     output tg_xgmii_t pcs_tx_word,
@@ -65,6 +73,7 @@ module tg_framer
   logic [31:0] crc_start;
   logic [31:0] crc_next;
   logic queue_push;
+  logic payload_offered;
   logic payload_take;
   logic bypass;
   logic consume_data;
@@ -97,6 +106,9 @@ module tg_framer
   logic armed_q;
   logic [CYCLE_W-1:0] armed_sof_q;
   tg_speed_e armed_speed_q;
+  logic [PORT_W-1:0] armed_port_q;
+  logic armed_raised_q;
+  logic hold_full_q;
   logic desc_valid_q;
   // A frame read from the buffer launches on the prefill rule, so its SOF
   // cycle and ingress speed are not read here
@@ -111,6 +123,15 @@ module tg_framer
   logic out_open_q;
   logic wire_open_q;
   logic wire_open_next;
+  logic out_term_q;
+  logic out_start_q;
+
+  // Frame counts wait for the strobe that takes /T/
+  tg_tx_evt_t stat_pending_q;
+  tg_tx_evt_t stop_cut_q;
+  logic flush_q;
+  logic term_taken;
+  logic stop_cut;
 
   logic load_ok;
   logic idle_taken;
@@ -132,7 +153,8 @@ module tg_framer
   assign head_valid = (queue_count_q != '0);
   assign second_sop = (queue_count_q >= QUEUE_W'(2)) && queue_q[1].beat.sop;
   assign payload_ready = (queue_count_q < QUEUE_W'(QUEUE_DEPTH));
-  assign payload_take = payload_valid && payload_ready;
+  assign payload_offered = payload_valid && payload_ready;
+  assign payload_take = payload_offered && (!payload_offer || (bypass && consume_data));
   assign queue_push = payload_take && !(bypass && consume_data);
   assign queue_after_pop = queue_count_q - QUEUE_W'(queue_pop);
 
@@ -177,7 +199,16 @@ module tg_framer
   logic start_request_now;
   logic start_request_after;
 
+  // A 10G copy whose egress was committed to 25G since the cycle before its
+  // grant would be drained faster than the bypass feeds it. It is held to the
+  // buffered rule instead, with a threshold that covers any frame.
+  logic armed_hold;
+  logic armed_start;
+
   assign armed_due = armed_q && launch_due(armed_sof_q, armed_speed_q, cycle_now);
+  assign armed_hold = armed_due && (armed_speed_q == SPEED_10G) &&
+      (armed_raised_q || speed_fast_recent);
+  assign armed_start = armed_due && !armed_hold;
 
   // Lane 0 needs the first eight payload bytes, so only frames from the buffer
   // use it
@@ -189,7 +220,7 @@ module tg_framer
     start_request_now   = 1'b0;
     start_request_after = 1'b0;
     if (!aborting_q) begin
-      if (armed_due) begin
+      if (armed_start) begin
         start_request_now   = 1'b1;
         start_request_after = 1'b1;
       end else if (desc_valid_q && !armed_q) begin
@@ -199,9 +230,9 @@ module tg_framer
         // A lane-8 start needs its first word only at the next load, so the
         // word may still be on its way in from the editor.
         start_request_now = stored_lane8_ready &&
-            (head_valid ? head.beat.sop : (payload_take && payload.sop));
+            (head_valid ? head.beat.sop : (payload_offered && payload.sop));
         start_request_after = stored_lane8_ready &&
-            (second_sop || (queue_count_q == QUEUE_W'(1) && payload_take && payload.sop));
+            (second_sop || (queue_count_q == QUEUE_W'(1) && payload_offered && payload.sop));
       end
     end
   end
@@ -226,7 +257,7 @@ module tg_framer
   // A word that finds the queue empty in mid-frame goes straight to the output
   // register, one cycle earlier. Cut-through frames at 10G need this for the
   // first word after /S/ and for the end word, whose error flag comes late.
-  assign bypass = !head_valid && payload_valid && in_frame_q;
+  assign bypass = !head_valid && payload_valid && in_frame_q && (!payload_offer || out_start_q);
   assign data = bypass ? payload : head.beat;
   assign data_fcs = bypass ? ~crc_next : head.fcs;
 
@@ -410,10 +441,16 @@ module tg_framer
       armed_q <= 1'b0;
       armed_sof_q <= '0;
       armed_speed_q <= SPEED_10G;
+      armed_port_q <= '0;
+      armed_raised_q <= 1'b0;
+      hold_full_q <= 1'b0;
+      speed_hold_valid <= 1'b0;
       desc_valid_q <= 1'b0;
       desc_q <= '0;
       skip_desc_q <= 1'b0;
       tx_stat_evt <= '0;
+      stat_pending_q <= '0;
+      stop_cut_q <= '0;
     end else if (framer_flush) begin
       in_frame_q <= 1'b0;
       aborting_q <= 1'b0;
@@ -423,17 +460,46 @@ module tg_framer
       dic_q <= '0;
       frame_length_q <= '0;
       armed_q <= 1'b0;
+      armed_raised_q <= 1'b0;
+      hold_full_q <= 1'b0;
+      speed_hold_valid <= 1'b0;
       desc_valid_q <= 1'b0;
       skip_desc_q <= 1'b0;
-      tx_stat_evt <= '0;
+
+      // A frame whose /T/ leaves now is whole, and the one still open on the
+      // wire is counted stomped in the next cycle
+      tx_stat_evt <= (term_taken && stat_pending_q.valid) ? stat_pending_q :
+          stop_cut_q.valid ? stop_cut_q : '0;
+      stat_pending_q <= '0;
+      stop_cut_q <= '0;
+      if (stop_cut) begin
+        stop_cut_q.valid <= 1'b1;
+        stop_cut_q.cut <= (stat_pending_q.valid && !term_taken) ? stat_pending_q.cut : frame_cut_q;
+        stop_cut_q.stomped <= 1'b1;
+      end
     end else begin
       tx_stat_evt <= '0;
+      speed_hold_valid <= 1'b0;
+      stop_cut_q <= '0;
 
-      // Launch notice and frame notice
+      // Launch notice and frame notice. The notice comes the cycle after the
+      // grant, which took the speed map of the cycle before it, so the last
+      // three committed speeds cover the egress from then on.
       if (launch.valid) begin
         armed_q <= 1'b1;
         armed_sof_q <= launch.sof_cycle;
         armed_speed_q <= launch.src_speed;
+        armed_port_q <= launch.src_port;
+        armed_raised_q <= speed_fast_recent;
+      end else if (armed_q) begin
+        armed_raised_q <= armed_raised_q || speed_fast_recent;
+      end
+
+      // Held copy: its header and words come as for a frame from the buffer
+      if (armed_hold) begin
+        armed_q <= 1'b0;
+        hold_full_q <= 1'b1;
+        speed_hold_valid <= 1'b1;
       end
       if (desc_take) begin
         if (skip_desc_q) begin
@@ -446,10 +512,11 @@ module tg_framer
 
       // Start of a frame
       if (start_any) begin
+        hold_full_q <= 1'b0;
         in_frame_q <= !(start_lane0 && frame_ends);
         phase8_q <= start_lane0;
         frame_length_q <= '0;
-        if (armed_due) begin
+        if (armed_start) begin
           armed_q <= 1'b0;
           frame_cut_q <= 1'b1;
           // The frame's own header may already be here, or arrive now or later
@@ -475,12 +542,19 @@ module tg_framer
         frame_length_q <= (start_lane0 ? '0 : frame_length_q) + LEN_W'(data.nbytes);
       end
 
+      if (term_taken) begin
+        tx_stat_evt <= stat_pending_q;
+        stat_pending_q.valid <= 1'b0;
+      end
       if (frame_ends) begin
-        tx_stat_evt.valid <= 1'b1;
-        tx_stat_evt.len <= (start_lane0 ? '0 : frame_length_q) + LEN_W'(data.nbytes) +
+        stat_pending_q.valid <= 1'b1;
+        stat_pending_q.len <= (start_lane0 ? '0 : frame_length_q) + LEN_W'(data.nbytes) +
             LEN_W'(FCS_BYTES);
-        tx_stat_evt.cut <= start_lane0 ? desc_q.cut : frame_cut_q;
-        tx_stat_evt.stomped <= data.err;
+        stat_pending_q.cut <= start_lane0 ? desc_q.cut : frame_cut_q;
+        stat_pending_q.stomped <= data.err;
+      end
+      if (stop_cut_q.valid) begin
+        tx_stat_evt <= stop_cut_q;
       end
 
       // Spill words
@@ -530,24 +604,35 @@ module tg_framer
 
   // Output register
   assign wire_open_next = pcs_tx_strobe ? (out_full_q && out_open_q) : wire_open_q;
+  assign term_taken = pcs_tx_strobe && out_full_q && out_term_q;
+  assign stop_cut = framer_flush && !flush_q && wire_open_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_word_q  <= {DATA_W'({LANES{XGMII_IDLE}}), {LANES{1'b1}}};
       out_full_q  <= 1'b0;
       out_open_q  <= 1'b0;
+      out_term_q  <= 1'b0;
+      out_start_q <= 1'b0;
       wire_open_q <= 1'b0;
+      flush_q     <= 1'b0;
     end else if (framer_flush) begin
       // Close a frame already on the wire with an error
       out_full_q  <= wire_open_next;
       out_open_q  <= 1'b0;
+      out_term_q  <= 1'b0;
+      out_start_q <= 1'b0;
       wire_open_q <= wire_open_next;
+      flush_q     <= 1'b1;
       out_word_q  <= wire_open_next ? error_word() : {DATA_W'({LANES{XGMII_IDLE}}), {LANES{1'b1}}};
     end else begin
       wire_open_q <= wire_open_next;
+      flush_q     <= 1'b0;
       if (load_ok) begin
         out_full_q <= load_real;
         out_open_q <= next_open;
+        out_term_q <= load_real && word_has_term;
+        out_start_q <= load_real && next_start;
         if (load_real) begin
           for (int lane = 0; lane < LANES; lane++) begin
             out_word_q.data[lane*8+:8] <= next_lanes[lane][7:0];
@@ -572,6 +657,8 @@ module tg_framer
   endfunction
 
   assign pcs_tx_word = out_word_q;
+  assign hold_full = hold_full_q;
+  assign speed_hold_port = armed_port_q;
   assign framer_idle = !in_frame_q && !aborting_q && !tail_valid_q && !armed_q && !desc_valid_q &&
       !skip_desc_q && (queue_count_q == '0) && !out_full_q && (gap_q >= GAP_W'(HALF / 2));
 
