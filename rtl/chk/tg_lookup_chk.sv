@@ -28,7 +28,7 @@ module tg_lookup_chk
     logic frame_final;
 
     assign frame_sop = init_done && rx_beat_valid[port] && !rx_beat[port].hdr && rx_beat[port].sop;
-    assign frame_final = lookup_ibm_fwd[port].valid && lookup_ibm_fwd[port].final_dec;
+    assign frame_final = lookup_ibm_fwd[port].valid && lookup_ibm_fwd[port].final_decision;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -48,7 +48,7 @@ module tg_lookup_chk
 
     early_has_frame :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lookup_ibm_fwd[port].valid && !lookup_ibm_fwd[port].final_dec |-> open_frames_q != '0);
+        lookup_ibm_fwd[port].valid && !lookup_ibm_fwd[port].final_decision |-> open_frames_q != '0);
 
     at_most_two_open :
     assert property (@(posedge clk) disable iff (!rst_n) open_frames_q != 2'd3);

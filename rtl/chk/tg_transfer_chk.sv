@@ -69,7 +69,7 @@ module tg_transfer_chk
         end
         if (ibm_fwd[port].valid && !decided_q[port]) begin
           frame_class_q[port][slot_q[port]] <= ibm_fwd[port].mc_class;
-          decided_q[port] <= ibm_fwd[port].final_dec;
+          decided_q[port] <= ibm_fwd[port].final_decision;
         end
       end
     end

@@ -27,7 +27,9 @@ module tg_cpu_extract
     input logic stream_idle,
 
     // Pulse for a frame lost to a full FIFO, which the room rule rules out
-    output logic overflow_drop
+    output logic overflow_drop,
+    // Pulse for a copy that arrives while the port is stopped or is cut by a stop
+    output logic stop_drop
 );
 
   localparam int unsigned ADDR_W = $clog2(FIFO_WORDS);
@@ -141,10 +143,12 @@ module tg_cpu_extract
       header_word_q <= '0;
       commit_words_q <= '0;
       overflow_drop <= 1'b0;
+      stop_drop <= 1'b0;
     end else begin
       in_q <= xbar_egress_beat;
       header_write_q <= 1'b0;
       overflow_drop <= 1'b0;
+      stop_drop <= (in_header || in_data) && port_stopped;
 
       if (in_header) begin
         frame_active_q <= 1'b0;
@@ -220,7 +224,9 @@ module tg_cpu_extract
     end else begin
       used_q <= used_after_rollback + USED_W'(reserve && 32'(used_after_rollback) < FIFO_WORDS) +
           USED_W'(data_write) - USED_W'(read_issue);
-      avail_q <= avail_q + (header_write_q ? commit_words_q : '0) - USED_W'(read_issue);
+      if (header_write_q || read_issue) begin
+        avail_q <= avail_q + (header_write_q ? commit_words_q : '0) - USED_W'(read_issue);
+      end
       read_issue_q <= read_issue;
       if (read_issue) begin
         read_addr_q <= next_addr(read_addr_q);

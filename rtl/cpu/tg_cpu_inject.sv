@@ -331,7 +331,7 @@ module tg_cpu_inject
       fwd_q <= '0;
       if (sop_sent_q) begin
         fwd_q.valid <= 1'b1;
-        fwd_q.final_dec <= 1'b1;
+        fwd_q.final_decision <= 1'b1;
         fwd_q.mc_class <= mc_class_q;
         fwd_q.port_map <= port_map_q;
         fwd_q.cpu_reason <= CPU_REASON_INJECT;

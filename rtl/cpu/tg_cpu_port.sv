@@ -74,6 +74,8 @@ module tg_cpu_port
   /* verilator lint_off UNUSEDSIGNAL */
   logic overflow_drop;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic stop_drop;
+  tg_tx_evt_t stream_stat_evt;
 
   tg_cpu_inject u_inject (
       .clk(clk),
@@ -108,7 +110,8 @@ module tg_cpu_port
       .word_data(word_data),
       .word_pop(word_pop),
       .stream_idle(stream_idle),
-      .overflow_drop(overflow_drop)
+      .overflow_drop(overflow_drop),
+      .stop_drop(stop_drop)
   );
 
   assign port_stopped = !ctl.enable || ctl.soft_reset;
@@ -142,7 +145,13 @@ module tg_cpu_port
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
-      .tx_stat_evt(tx_stat_evt)
+      .tx_stat_evt(stream_stat_evt)
   );
+
+  // Copies dropped by a stop count with the delivered frames' event
+  always_comb begin
+    tx_stat_evt = stream_stat_evt;
+    tx_stat_evt.discarded = DISCARD_W'(stop_drop);
+  end
 
 endmodule

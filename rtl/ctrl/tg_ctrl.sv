@@ -43,7 +43,7 @@ module tg_ctrl
 
     // Statistics events
     input tg_rx_evt_t rx_stat_evt[NUM_PORTS],
-    input tg_ibm_evt_t ibm_stat_evt[NUM_XPORTS],
+    input tg_ibm_evt_t ibm_stats_event[NUM_XPORTS],
     input tg_tx_evt_t tx_stat_evt[NUM_XPORTS],
     input tg_global_evt_t global_stat_evt,
 
@@ -173,7 +173,7 @@ module tg_ctrl
       .clk(clk),
       .rst_n(rst_n),
       .rx_stat_evt(rx_stat_evt),
-      .ibm_stat_evt(ibm_stat_evt),
+      .ibm_stats_event(ibm_stats_event),
       .tx_stat_evt(tx_stat_evt),
       .snap_valid(snap_valid),
       .snap_port(snap_port),

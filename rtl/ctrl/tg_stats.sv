@@ -13,9 +13,9 @@ module tg_stats
     input logic clk,
     input logic rst_n,
 
-    input tg_rx_evt_t  rx_stat_evt [ NUM_PORTS],
-    input tg_ibm_evt_t ibm_stat_evt[NUM_XPORTS],
-    input tg_tx_evt_t  tx_stat_evt [NUM_XPORTS],
+    input tg_rx_evt_t rx_stat_evt[NUM_PORTS],
+    input tg_ibm_evt_t ibm_stats_event[NUM_XPORTS],
+    input tg_tx_evt_t tx_stat_evt[NUM_XPORTS],
 
     // Counter bank snapshot request
     input logic snap_valid,
@@ -36,9 +36,13 @@ module tg_stats
     if (counter == 32'(CNT_RX_BYTES) || counter == 32'(CNT_TX_BYTES)) begin
       return BYTE_ACC_W;
     end
-    // Up to one stomped copy per port in every event
-    if (counter == 32'(CNT_DECISION_STOMP)) begin
+    // Up to one stomped or held copy per port in every event
+    if (counter == 32'(CNT_DECISION_STOMP) || counter == 32'(CNT_SPEED_HOLD)) begin
       return EVENT_ACC_W + PORT_W;
+    end
+    // A stop drops every copy in the egress FIFO in one event
+    if (counter == 32'(CNT_DROP_STOPPED)) begin
+      return EVENT_ACC_W + 2;
     end
     return EVENT_ACC_W;
   endfunction
@@ -65,7 +69,7 @@ module tg_stats
     end else begin
       for (int port = 0; port < NUM_XPORTS; port++) begin
         rx_evt_q[port]  <= (port < NUM_PORTS) ? rx_stat_evt[port%NUM_PORTS] : '0;
-        ibm_evt_q[port] <= ibm_stat_evt[port];
+        ibm_evt_q[port] <= ibm_stats_event[port];
         tx_evt_q[port]  <= tx_stat_evt[port];
       end
     end
@@ -112,6 +116,8 @@ module tg_stats
       increment[CNT_TX_STORED] = BYTE_ACC_W'(tx_evt_q[port].valid && !tx_evt_q[port].cut);
       increment[CNT_TX_STOMPED] = BYTE_ACC_W'(tx_evt_q[port].valid && tx_evt_q[port].stomped);
       increment[CNT_DECISION_STOMP] = BYTE_ACC_W'(ibm_evt_q[port].decision_stomp);
+      increment[CNT_SPEED_HOLD] = BYTE_ACC_W'(ibm_evt_q[port].speed_hold);
+      increment[CNT_DROP_STOPPED] = BYTE_ACC_W'(tx_evt_q[port].discarded);
     end
 
     for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter

@@ -278,7 +278,9 @@ module tg_engine_learn
       if (walk_push) begin
         walk_q[walk_slot] <= match_q.req;
       end
-      walk_count_q <= walk_count_q + 2'(walk_push) - 2'(walk_pop);
+      if (walk_push != walk_pop) begin
+        walk_count_q <= walk_count_q + 2'(walk_push) - 2'(walk_pop);
+      end
     end
   end
 

@@ -41,7 +41,7 @@ module tg_fwd_decide
   // The decision reads only some fields of the shared parse, result and
   // settings structs
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic tg_fwd_t decide(tg_da_result_t info, logic final_dec, tg_parse_t parse,
+  function automatic tg_fwd_t decide(tg_da_result_t info, logic final_decision, tg_parse_t parse,
                                      logic [MAC_W-1:0] da, logic [VID_W-1:0] vid,
                                      tg_global_cfg_t cfg);
     tg_fwd_t fwd;
@@ -63,7 +63,7 @@ module tg_fwd_decide
     group_map = '0;
     group_hit = 1'b0;
     for (int index = 0; index < CAND_N; index++) begin
-      if (info.cand_match[index] && (!final_dec || (parse.ipv4 &&
+      if (info.cand_match[index] && (!final_decision || (parse.ipv4 &&
           (parse.ip_dst[MC_GROUP_HASH_W-1:0] == da[MC_GROUP_HASH_W-1:0]) &&
           (parse.ip_dst[IP_W-1:MC_GROUP_HASH_W] == info.cand_upper[index])))) begin
         group_hit = 1'b1;
@@ -97,11 +97,11 @@ module tg_fwd_decide
     port_map[PORT] = 1'b0;
 
     // Traps known only from the third word
-    if (final_dec && parse.igmp && cfg.igmp_trap) begin
+    if (final_decision && parse.igmp && cfg.igmp_trap) begin
       port_map = CPU_BIT;
       reason   = CPU_REASON_IGMP;
     end
-    if (final_dec && parse.ptp_event) begin
+    if (final_decision && parse.ptp_event) begin
       if (cfg.ptp_mode == PTP_COPY) begin
         port_map |= CPU_BIT;
         reason = CPU_REASON_PTP;
@@ -113,7 +113,7 @@ module tg_fwd_decide
 
     fwd = '0;
     fwd.valid = 1'b1;
-    fwd.final_dec = final_dec;
+    fwd.final_decision = final_decision;
     fwd.mc_class = is_group;
     fwd.untag_map = info.vlan.untag_map;
     fwd.vid = vid;
@@ -129,79 +129,29 @@ module tg_fwd_decide
 
   // Bucket hashes of the first word
   logic da_is_ipmc;
-  logic [UC_BUCKET_W-1:0] da_uc_bucket0;
-  logic [UC_BUCKET_W-1:0] da_uc_bucket1;
-  logic [MC_BUCKET_W-1:0] da_mc_bucket0;
-  logic [MC_BUCKET_W-1:0] da_mc_bucket1;
-  logic [UC_BUCKET_W-1:0] sa_bucket0;
-  logic [UC_BUCKET_W-1:0] sa_bucket1;
+  logic [WAYS-1:0][UC_BUCKET_W-1:0] da_uc_bucket;
+  logic [WAYS-1:0][MC_BUCKET_W-1:0] da_mc_bucket;
+  logic [WAYS-1:0][UC_BUCKET_W-1:0] sa_bucket;
 
   assign da_is_ipmc = (parser_key_da[47:24] == IPV4_MC_OUI) && !parser_key_da[23];
 
-  tg_hash #(
-      .KEY_W(UC_KEY_W),
-      .POLY(HASH_POLY_WAY0),
-      .SEED(HASH_SEED_WAY0),
-      .BUCKETS(UC_BUCKETS),
-      .INDEX_W(UC_BUCKET_W)
-  ) u_hash_da_uc0 (
-      .hash_key  ({parser_key_vid, parser_key_da}),
-      .hash_index(da_uc_bucket0)
+  tg_hash_pair u_hash_da_uc (
+      .hash_key({parser_key_vid, parser_key_da}),
+      .hash_bucket(da_uc_bucket)
   );
 
-  tg_hash #(
-      .KEY_W(UC_KEY_W),
-      .POLY(HASH_POLY_WAY1),
-      .SEED(HASH_SEED_WAY1),
-      .BUCKETS(UC_BUCKETS),
-      .INDEX_W(UC_BUCKET_W)
-  ) u_hash_da_uc1 (
-      .hash_key  ({parser_key_vid, parser_key_da}),
-      .hash_index(da_uc_bucket1)
-  );
-
-  tg_hash #(
-      .KEY_W(MC_HASH_KEY_W),
-      .POLY(HASH_POLY_WAY0),
-      .SEED(HASH_SEED_WAY0),
+  tg_hash_pair #(
+      .KEY_W  (MC_HASH_KEY_W),
       .BUCKETS(MC_BUCKETS),
       .INDEX_W(MC_BUCKET_W)
-  ) u_hash_da_mc0 (
-      .hash_key  ({parser_key_vid, parser_key_da[MC_GROUP_HASH_W-1:0]}),
-      .hash_index(da_mc_bucket0)
+  ) u_hash_da_mc (
+      .hash_key({parser_key_vid, parser_key_da[MC_GROUP_HASH_W-1:0]}),
+      .hash_bucket(da_mc_bucket)
   );
 
-  tg_hash #(
-      .KEY_W(MC_HASH_KEY_W),
-      .POLY(HASH_POLY_WAY1),
-      .SEED(HASH_SEED_WAY1),
-      .BUCKETS(MC_BUCKETS),
-      .INDEX_W(MC_BUCKET_W)
-  ) u_hash_da_mc1 (
-      .hash_key  ({parser_key_vid, parser_key_da[MC_GROUP_HASH_W-1:0]}),
-      .hash_index(da_mc_bucket1)
-  );
-
-  tg_hash #(
-      .KEY_W(UC_KEY_W),
-      .POLY(HASH_POLY_WAY0),
-      .SEED(HASH_SEED_WAY0),
-      .BUCKETS(UC_BUCKETS),
-      .INDEX_W(UC_BUCKET_W)
-  ) u_hash_sa0 (
-      .hash_key  ({parser_key_vid, parser_key_sa}),
-      .hash_index(sa_bucket0)
-  );
-
-  tg_hash #(
-      .KEY_W(UC_KEY_W),
-      .POLY(HASH_POLY_WAY1),
-      .SEED(HASH_SEED_WAY1),
-      .BUCKETS(UC_BUCKETS),
-      .INDEX_W(UC_BUCKET_W)
-  ) u_hash_sa1 (
-      .hash_key  ({parser_key_vid, parser_key_sa}),
-      .hash_index(sa_bucket1)
+  tg_hash_pair u_hash_sa (
+      .hash_key({parser_key_vid, parser_key_sa}),
+      .hash_bucket(sa_bucket)
   );
 
   // Frame context
@@ -234,8 +184,8 @@ module tg_fwd_decide
     decide_da_req.tag = !frame_tag_q;
     decide_da_req.vid = parser_key_vid;
     decide_da_req.mac = parser_key_da;
-    decide_da_req.bucket0 = da_is_ipmc ? UC_BUCKET_W'(da_mc_bucket0) : da_uc_bucket0;
-    decide_da_req.bucket1 = da_is_ipmc ? UC_BUCKET_W'(da_mc_bucket1) : da_uc_bucket1;
+    decide_da_req.bucket0 = da_is_ipmc ? UC_BUCKET_W'(da_mc_bucket[0]) : da_uc_bucket[0];
+    decide_da_req.bucket1 = da_is_ipmc ? UC_BUCKET_W'(da_mc_bucket[1]) : da_uc_bucket[1];
 
     decide_sa_req = '0;
     decide_sa_req.valid = parser_key_valid && parser_key_learn && !parser_key_sa[40] &&
@@ -243,8 +193,8 @@ module tg_fwd_decide
     decide_sa_req.tag = !frame_tag_q;
     decide_sa_req.vid = parser_key_vid;
     decide_sa_req.mac = parser_key_sa;
-    decide_sa_req.bucket0 = sa_bucket0;
-    decide_sa_req.bucket1 = sa_bucket1;
+    decide_sa_req.bucket0 = sa_bucket[0];
+    decide_sa_req.bucket1 = sa_bucket[1];
   end
 
   // Decisions
@@ -329,9 +279,11 @@ module tg_fwd_decide
       decide_learn_req <= '0;
     end else begin
       decide_learn_req.valid <= learn_fire;
-      decide_learn_req.vid   <= frame_vid_q;
-      decide_learn_req.mac   <= frame_sa_q;
-      decide_learn_req.port  <= PORT_W'(PORT);
+      if (learn_fire) begin
+        decide_learn_req.vid  <= frame_vid_q;
+        decide_learn_req.mac  <= frame_sa_q;
+        decide_learn_req.port <= PORT_W'(PORT);
+      end
     end
   end
 

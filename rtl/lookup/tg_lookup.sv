@@ -21,7 +21,7 @@ module tg_lookup
     input logic rx_beat_valid[NUM_PORTS],
     input tg_beat_t rx_beat[NUM_PORTS],
 
-    // At 10G an early result (final_dec clear) may come first, and every
+    // At 10G an early result (final_decision clear) may come first, and every
     // frame gets one final result
     output tg_fwd_t lookup_ibm_fwd[NUM_PORTS],
 

@@ -88,8 +88,10 @@ module tg_rx_out_queue
       verdict_err_q   <= 1'b0;
     end else begin
       verdict_valid_q <= queue_patch;
-      verdict_index_q <= queue_patch_index;
-      verdict_err_q   <= queue_patch_err;
+      if (queue_patch) begin
+        verdict_index_q <= queue_patch_index;
+        verdict_err_q   <= queue_patch_err;
+      end
     end
   end
 

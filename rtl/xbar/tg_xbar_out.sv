@@ -92,8 +92,10 @@ module tg_xbar_out
       src_port_s1 <= '0;
     end else begin
       group_valid_s1 <= group_valid;
-      group_sel_s1 <= group_sel;
-      src_port_s1 <= arb_xbar_conn.src_port;
+      group_sel_s1   <= group_sel;
+      if (group_valid != '0) begin
+        src_port_s1 <= arb_xbar_conn.src_port;
+      end
     end
   end
 
