@@ -55,6 +55,7 @@ module tg_formal_arb_top
       .arb_ibm_grant(arb_ibm_grant),
       .ibm_arb_release(any_release),
       .arb_xbar_conn(arb_xbar_conn),
+      .arb_egress_stale(),
       .arb_egress_launch(arb_egress_launch)
   );
 

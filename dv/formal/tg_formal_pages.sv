@@ -10,14 +10,26 @@ module tg_formal_pages
     input logic clk,
     input logic rst_n,
 
-    input logic fl_init_done,
-    input logic [PAGE_CNT_W-1:0] fl_count,
-    input logic fl_pop,
-    input logic [PAGE_W-1:0] fl_head_page,
-    input logic fl_push_a,
-    input logic [PAGE_W-1:0] fl_push_a_page,
-    input logic fl_push_b,
-    input logic [PAGE_W-1:0] fl_push_b_page,
+    input logic free_init_done,
+    input logic [PAGE_CNT_W-1:0] free_count,
+    input logic free_pop,
+    input logic [PAGE_W-1:0] free_head_page,
+    input logic free_writer_push,
+    input logic [PAGE_W-1:0] free_writer_page,
+    input logic free_queues_push,
+    input logic [PAGE_W-1:0] free_queues_page,
+    input logic [PAGE_W-1:0] free_slot_page[PAGES],
+    input logic [PAGE_W-1:0] free_head,
+    input logic [PAGE_W-1:0] free_tail,
+
+    // Holders of pages, for the strengthening
+    input logic [tg_ibm_pkg::REF_W-1:0] frame_refs[PAGES],
+    input logic [PAGES-1:0] frame_pending_free,
+    input logic queue_walk_active,
+    input logic [PAGE_W-1:0] queue_walk_page,
+    input logic writer_holds,
+    input logic [PAGE_W-1:0] writer_frame,
+    input logic writer_admit,
 
     input logic rx_beat_valid,
     input tg_beat_t rx_beat,
@@ -44,15 +56,41 @@ module tg_formal_pages
       owned_q <= '0;
     end else begin
       for (int page = 0; page < PAGES; page++) begin
-        if ((fl_push_a && fl_push_a_page == PAGE_W'(page)) ||
-            (fl_push_b && fl_push_b_page == PAGE_W'(page))) begin
+        if ((free_writer_push && free_writer_page == PAGE_W'(page)) ||
+            (free_queues_push && free_queues_page == PAGE_W'(page))) begin
           owned_q[page] <= 1'b0;
-        end else if (fl_pop && fl_head_page == PAGE_W'(page)) begin
+        end else if (free_pop && free_head_page == PAGE_W'(page)) begin
           owned_q[page] <= 1'b1;
         end
       end
     end
   end
+
+  // Free list contents
+  logic [PAGES-1:0] in_free;
+  logic free_distinct;
+  logic [PAGES-1:0] referenced_map;
+
+  // The slots from the head name count pages, and they are distinct exactly
+  // when count different pages are named
+  always_comb begin
+    logic [PAGE_CNT_W-1:0] named;
+    in_free = '0;
+    named = '0;
+    for (int slot = 0; slot < PAGES; slot++) begin
+      if (PAGE_CNT_W'(slot) < free_count) begin
+        in_free[free_slot_page[PAGE_W'(free_head+PAGE_W'(slot))]] = 1'b1;
+      end
+    end
+    for (int page = 0; page < PAGES; page++) begin
+      named = named + PAGE_CNT_W'(in_free[page]);
+    end
+    free_distinct = (named == free_count);
+    for (int frame = 0; frame < PAGES; frame++) begin
+      referenced_map[frame] = (frame_refs[frame] != '0) || frame_pending_free[frame];
+    end
+  end
+
 
   // Quiet ingress: no frame open or undecided, no stream, no request
   logic frame_open_q;
@@ -73,7 +111,7 @@ module tg_formal_pages
       quiet_q <= '0;
       used_q <= 1'b0;
     end else begin
-      if (fl_pop) begin
+      if (free_pop) begin
         used_q <= 1'b1;
       end
       if (rx_beat_valid && rx_beat.hdr) begin
@@ -82,7 +120,7 @@ module tg_formal_pages
       end else if (rx_beat_valid && rx_beat.eop) begin
         frame_open_q <= 1'b0;
       end
-      if (fwd.valid && fwd.final_dec) begin
+      if (fwd.valid && fwd.final_decision) begin
         undecided_q <= 1'b0;
       end
       for (int stream = 0; stream < STREAMS; stream++) begin
@@ -92,7 +130,7 @@ module tg_formal_pages
           stream_open_q[stream] <= 1'b0;
         end
       end
-      if (!quiet_now || !fl_init_done) begin
+      if (!quiet_now || !free_init_done) begin
         quiet_q <= '0;
       end else if (quiet_q != QUIET_W'(QUIET_CYCLES)) begin
         quiet_q <= quiet_q + 1'b1;
@@ -103,15 +141,32 @@ module tg_formal_pages
   always_comb begin
     if (rst_n) begin
       pages_pop_free :
-      assert (!fl_pop || (fl_init_done && fl_count != '0 && !owned_q[fl_head_page]));
-      pages_push_a_owned : assert (!fl_push_a || owned_q[fl_push_a_page]);
-      pages_push_b_owned : assert (!fl_push_b || owned_q[fl_push_b_page]);
-      pages_push_once : assert (!(fl_push_a && fl_push_b && fl_push_a_page == fl_push_b_page));
-      pages_counted : assert (!fl_init_done || fl_count + owned_count == PAGE_CNT_W'(PAGES));
+      assert (!free_pop || (free_init_done && free_count != '0 && !owned_q[free_head_page]));
+      pages_writer_push_owned : assert (!free_writer_push || owned_q[free_writer_page]);
+      pages_queues_push_owned : assert (!free_queues_push || owned_q[free_queues_page]);
+      pages_push_once :
+      assert (!(free_writer_push && free_queues_push && free_writer_page == free_queues_page));
+      pages_counted : assert (!free_init_done || free_count + owned_count == PAGE_CNT_W'(PAGES));
       pages_none_leak :
-      assert (quiet_q != QUIET_W'(QUIET_CYCLES) || fl_count == PAGE_CNT_W'(PAGES));
-      // An ingress that went quiet after using pages, for the reach task
+      assert (quiet_q != QUIET_W'(QUIET_CYCLES) || free_count == PAGE_CNT_W'(PAGES));
+      // Strengthening for induction
+      pages_free_window :
+      assert (!free_init_done || free_tail == PAGE_W'(free_head + PAGE_W'(free_count)));
+      pages_free_once : assert (!free_init_done || free_distinct);
+      pages_free_or_owned : assert (!free_init_done || (in_free == ~owned_q));
+      pages_writer_frame_owned : assert (!writer_holds || owned_q[writer_frame]);
+      pages_queue_walk_owned : assert (!queue_walk_active || owned_q[queue_walk_page]);
+      pages_referenced_owned : assert ((referenced_map & ~owned_q) == '0);
+      pages_count_range : assert (free_count <= PAGE_CNT_W'(PAGES));
+      pages_before_init :
+      assert (free_init_done || (owned_q == '0 && referenced_map == '0 && !writer_holds &&
+                                 !queue_walk_active));
+      // An ingress that went quiet after using pages, and a frame refused
+      // because earlier frames hold the pages it needs, for the reach tasks
       reach_quiet_after_use : assert (!(used_q && quiet_q == QUIET_W'(QUIET_CYCLES)));
+      reach_buffer_full :
+      assert (!(rx_beat_valid && rx_beat.hdr && free_init_done && !writer_admit &&
+                owned_count != '0));
     end
   end
 
@@ -120,14 +175,25 @@ endmodule
 bind tg_ibm tg_formal_pages u_formal_pages (
     .clk(clk),
     .rst_n(rst_n),
-    .fl_init_done(init_done),
-    .fl_count(free_pages),
-    .fl_pop(u_free_list.pop),
-    .fl_head_page(u_free_list.head_page),
-    .fl_push_a(u_free_list.push_a),
-    .fl_push_a_page(u_free_list.push_a_page),
-    .fl_push_b(u_free_list.push_b),
-    .fl_push_b_page(u_free_list.push_b_page),
+    .free_init_done(init_done),
+    .free_count(free_pages),
+    .free_pop(u_free_list.pop),
+    .free_head_page(u_free_list.head_page),
+    .free_writer_push(u_free_list.writer_push),
+    .free_writer_page(u_free_list.writer_page),
+    .free_queues_push(u_free_list.queues_push),
+    .free_queues_page(u_free_list.queues_page),
+    .free_slot_page(u_free_list.slot_page),
+    .free_head(u_free_list.head_q),
+    .free_tail(u_free_list.tail_q),
+    .frame_refs(u_queues.refs_q),
+    .frame_pending_free(u_queues.pending_free_q),
+    .queue_walk_active(u_queues.walk_active_q),
+    .queue_walk_page(u_queues.walk_page_q),
+    .writer_holds(u_writer.current_active_q && u_writer.current_admitted_q &&
+        !u_writer.current_released_q),
+    .writer_frame(u_writer.current_frame_q),
+    .writer_admit(u_writer.admit),
     .rx_beat_valid(rx_beat_valid),
     .rx_beat(rx_beat),
     .fwd(fwd),

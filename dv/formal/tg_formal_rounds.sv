@@ -4,7 +4,8 @@
 // the wait ends without a grant when the request drops or a port stops.
 // While it waits its ingress starts at most ROUND_BOUND watches, and from the
 // first cycle its reservation is ready until its grant, its egress goes to
-// other ingresses at most NUM_XPORTS times.
+// other ingresses at most NUM_XPORTS times. A CPU copy that has aged waits
+// for at most NUM_XPORTS - 1 claims of the CPU egress by other ingresses.
 module tg_formal_rounds
   import tg_pkg::*;
 (
@@ -16,14 +17,14 @@ module tg_formal_rounds
     input logic [NUM_XPORTS-1:0] enable_map_q,
     input logic [NUM_XPORTS-1:0] watch_start,
     input logic [NUM_XPORTS-1:0] reserve_valid_q,
-    input logic [NUM_XPORTS-1:0] reserve_mc_q,
+    input logic [NUM_XPORTS-1:0] reserve_multicast_q,
     input logic [NUM_XPORTS-1:0] reserve_map_q[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] reserve_ok,
     input logic [NUM_XPORTS-1:0] reserve_ready,
 
     // Arbiter state for the strengthening of the egress share
-    input logic [NUM_XPORTS-1:0] req_uc_q[NUM_XPORTS],
-    input logic [NUM_XPORTS-1:0] req_mc_q[NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] unicast_request_q[NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] multicast_request_q[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] grant_q[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] grant_any_q,
     input logic [NUM_XPORTS-1:0] grant_held_q,
@@ -36,8 +37,8 @@ module tg_formal_rounds
 
     // Accept stage, for the progress of a standing grant
     input logic [NUM_XPORTS-1:0] egress_usable,
-    input logic [NUM_XPORTS-1:0] uc_allow[NUM_XPORTS],
-    input logic [NUM_XPORTS-1:0] mc_allow[NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] unicast_allow  [NUM_XPORTS],
+    input logic [NUM_XPORTS-1:0] multicast_allow[NUM_XPORTS],
     input logic [NUM_XPORTS-1:0] fast_grant,
     input logic [NUM_XPORTS-1:0] fast_taken,
     input logic [NUM_XPORTS-1:0] accept_valid
@@ -68,7 +69,7 @@ module tg_formal_rounds
         for (int c = 0; c < CLASSES; c++) begin
           granted[c][i][e] = arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast &&
               (arb_ibm_grant[i].mc == 1'(c)) && arb_ibm_grant[i].port_map[e];
-          ready[c][i][e] = reserve_ready[i] && (reserve_mc_q[i] == 1'(c)) && reserve_map_q[i][e];
+          ready[c][i][e] = reserve_ready[i] && (reserve_multicast_q[i] == 1'(c)) && reserve_map_q[i][e];
         end
         granted_other[i][e] = 1'b0;
         for (int other = 0; other < NUM_XPORTS; other++) begin
@@ -134,8 +135,8 @@ module tg_formal_rounds
       for (int e = 0; e < NUM_XPORTS; e++) begin
         granted_here[e] = grant_q[e][i];
         takeable[e] = grant_q[e][i] && egress_usable[e] &&
-            ((req_uc_q[i][e] && uc_allow[i][e]) ||
-             (req_mc_q[i][e] && mc_allow[i][e] && e != int'(CPU_PORT)));
+            ((unicast_request_q[i][e] && unicast_allow[i][e]) ||
+             (multicast_request_q[i][e] && multicast_allow[i][e] && e != int'(CPU_PORT)));
       end
       if (rst_n) begin
         round_egress_state_accept :
@@ -178,7 +179,7 @@ module tg_formal_rounds
         logic watched;
         logic [SLOT_W-1:0] distance;
 
-        assign watched  = watching && watch_map[e] && (reserve_mc_q[i] == 1'(c));
+        assign watched  = watching && watch_map[e] && (reserve_multicast_q[i] == 1'(c));
         assign distance = SLOT_W'(SLOT) - slot_pointer;
 
         always_comb begin
@@ -274,6 +275,107 @@ module tg_formal_rounds
     end
   end
 
+  // Strengthening for the claim of the CPU egress. One ingress holds the
+  // claim, and where its claimed copy and its reservation both hold a stream,
+  // the free read streams and the budget cover the two.
+  logic [NUM_XPORTS-1:0] claim;
+  logic [NUM_XPORTS-1:0] claim_hold;
+  logic claim_ready;
+
+  assign claim = u_request.cpu_claim_q;
+  assign claim_hold = u_request.cpu_claim_hold;
+  assign claim_ready = u_request.cpu_claim_ready_q;
+
+  always_comb begin
+    if (rst_n) begin
+      round_egress_state_claim_one : assert ((claim & (claim - 1'b1)) == '0);
+      round_egress_state_claim_ready : assert (!claim_ready || claim != '0);
+    end
+  end
+
+  for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_claim
+    logic line_holds;
+    logic cpu_holds;
+    logic line_taken;
+    logic [1:0] free_reads;
+    logic [RATE_W+1:0] rate_needed;
+
+    assign line_taken = arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast &&
+        (arb_ibm_grant[i].mc == reserve_multicast_q[i]) &&
+        ((arb_ibm_grant[i].port_map & reserve_map_q[i]) != '0);
+    assign line_holds = reserve_ready[i] && !line_taken;
+    assign cpu_holds = claim_ready && claim_hold[i];
+
+    always_comb begin
+      free_reads = '0;
+      for (int s = 0; s < READ_STREAMS; s++) begin
+        free_reads = free_reads + 2'(!stream_busy_q[i][s]);
+      end
+      rate_needed = (RATE_W + 2)'(ingress_rate_q[i]);
+      if (line_holds) begin
+        rate_needed = rate_needed + (RATE_W + 2)'(u_request.reserve_fast[i] ? RATE_25G : RATE_10G);
+      end
+      if (cpu_holds) begin
+        rate_needed = rate_needed + (RATE_W + 2)'(RATE_10G);
+      end
+      if (rst_n) begin
+        round_egress_state_claim_streams : assert (free_reads >= 2'(line_holds) + 2'(cpu_holds));
+        round_egress_state_claim_budget : assert (rate_needed <= (RATE_W + 2)'(READ_BUDGET));
+      end
+    end
+  end
+
+  // Claim share of the CPU bound. While an aged CPU copy waits unclaimed,
+  // each claim of another ingress moves the claim pointer at least one
+  // ingress nearer to it, so the claims counted plus the pointer's distance
+  // to its ingress stay below N.
+  localparam int unsigned CLAIM_BOUND = NUM_XPORTS - 1;
+  // Claims that the reach task must see an aged copy wait for
+  localparam int unsigned REACH_CLAIMS = 2;
+
+  logic [NUM_XPORTS-1:0] aged;
+  logic [NUM_XPORTS-1:0] claim_pick;
+  logic [PORT_W-1:0] claim_pointer;
+  logic [COUNT_W-1:0] claims_q[NUM_XPORTS];
+
+  assign aged = u_request.cpu_aged;
+  assign claim_pick = u_request.claim_pick;
+  assign claim_pointer = u_request.claim_pointer_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_XPORTS; i++) begin
+      if (!rst_n || !aged[i] || claim[i]) begin
+        claims_q[i] <= '0;
+      end else if (u_request.cpu_claim_start && !claim_pick[i] &&
+                   claims_q[i] <= COUNT_W'(CLAIM_BOUND)) begin
+        claims_q[i] <= claims_q[i] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      round_cpu_state_pointer : assert (claim_pointer <= LAST_PORT);
+    end
+  end
+
+  for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_cpu
+    logic [PORT_W:0] claim_sum;
+
+    assign claim_sum = (PORT_W + 1)'(claims_q[i]) + (PORT_W + 1)'(distance(
+        claim_pointer, PORT_W'(i)
+    ));
+
+    always_comb begin
+      if (rst_n) begin
+        round_cpu_bound : assert (claims_q[i] <= COUNT_W'(CLAIM_BOUND));
+        reach_cpu_claims : assert (claims_q[i] < COUNT_W'(REACH_CLAIMS));
+        round_cpu_state_distance :
+        assert (!aged[i] || claim[i] || claim_sum <= (PORT_W + 1)'(CLAIM_BOUND));
+      end
+    end
+  end
+
   for (genvar c = 0; c < CLASSES; c++) begin : g_share
     for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_ingress
       for (genvar e = 0; e < NUM_PORTS; e++) begin : g_egress
@@ -282,7 +384,7 @@ module tg_formal_rounds
         logic [PORT_W-1:0] pick_distance;
         logic [COUNT_W+2:0] share_sum;
 
-        assign requested = (c == 0) ? req_uc_q[i][e] : req_mc_q[i][e];
+        assign requested = (c == 0) ? unicast_request_q[i][e] : multicast_request_q[i][e];
         assign pointer_distance = distance(egress_pointer[e], PORT_W'(i));
         assign pick_distance = distance(egress_pointer[e], egress_pick[e]);
 
@@ -319,12 +421,12 @@ bind tg_arbiter tg_formal_rounds u_formal_rounds (
     .enable_map_q(enable_map_q),
     .watch_start(watch_start),
     .reserve_valid_q(reserve_valid_q),
-    .reserve_mc_q(reserve_mc_q),
+    .reserve_multicast_q(reserve_multicast_q),
     .reserve_map_q(reserve_map_q),
     .reserve_ok(reserve_ok),
     .reserve_ready(reserve_ready),
-    .req_uc_q(req_uc_q),
-    .req_mc_q(req_mc_q),
+    .unicast_request_q(unicast_request_q),
+    .multicast_request_q(multicast_request_q),
     .grant_q(grant_q),
     .grant_any_q(grant_any_q),
     .grant_held_q(grant_held_q),
@@ -335,8 +437,8 @@ bind tg_arbiter tg_formal_rounds u_formal_rounds (
     .stream_rate_q(stream_rate_q),
     .ingress_rate_q(ingress_rate_q),
     .egress_usable(egress_usable),
-    .uc_allow(uc_allow),
-    .mc_allow(mc_allow),
+    .unicast_allow(unicast_allow),
+    .multicast_allow(multicast_allow),
     .fast_grant(fast_grant),
     .fast_taken(fast_taken),
     .accept_valid(accept_valid)

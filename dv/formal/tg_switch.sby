@@ -15,6 +15,8 @@ reach_stored
 reach_second
 reach_cut_end
 reach_quiet
+reach_full
+reach_handover_switch
 
 [options]
 mode bmc
@@ -27,6 +29,8 @@ reach_stored: depth 26
 reach_second: depth 24
 reach_cut_end: depth 26
 reach_quiet: depth 26
+reach_full: depth 26
+reach_handover_switch: depth 26
 multiclock off
 aigsmt none
 
@@ -44,6 +48,8 @@ reach_stored: chformal -assert -remove t:$check c:*.reach_stored_copy %d
 reach_second: chformal -assert -remove t:$check c:*.reach_second_frame %d
 reach_cut_end: chformal -assert -remove t:$check c:*.reach_cut_through_end %d
 reach_quiet: chformal -assert -remove t:$check c:*.reach_quiet_after_use %d
+reach_full: chformal -assert -remove t:$check c:*.reach_buffer_full %d
+reach_handover_switch: chformal -assert -remove t:$check c:*.reach_handover %d
 opt_clean
 
 [files]

@@ -7,6 +7,7 @@
 [tasks]
 whole_stored
 reach_stored_end
+reach_handover_stored
 
 [options]
 mode bmc
@@ -21,6 +22,7 @@ abc bmc3
 read_rtlil tg_formal_stored.il
 whole_stored: chformal -assert -remove t:$check c:*.whole_* %d
 reach_stored_end: chformal -assert -remove t:$check c:*.reach_stored_end %d
+reach_handover_stored: chformal -assert -remove t:$check c:*.reach_handover %d
 opt_clean
 
 [files]
