@@ -4,6 +4,8 @@ import bisect
 import copy as copying
 
 from . import registers as reg
+from . import timebase as tb
+from . import speed
 from .learning import EVENT_FULL, EVENT_LEARNED, Ambiguous, decode_event
 from .switch import NEAR_REQUEST, Switch
 from .timekeeping import TimeKeeping
@@ -16,6 +18,10 @@ QUEUE_MARGIN = 2000
 LOOKUP_LEAD = 40
 # First /S/ cycle that takes the receive settings of a COMMIT, from its write cycle
 RECEIVE_COMMIT = 3
+# Cycles before and after a FORWARD_CTRL write's response in which a frame's /S/ may put its
+# early and final decisions on either side of the write
+FORWARD_BEFORE = 24
+FORWARD_AFTER = 4
 
 
 class Expected:
@@ -27,6 +33,8 @@ class Expected:
         rx_phase = {int(port): pcs["rx_phase"] for port, pcs in scenario["pcs"].items()}
         self.switch = Switch(self.num_ports, tx_phase, rx_phase)
         self.switch.defer_receive_commit = True
+        if scenario.get("notes", {}).get("speed_rule"):
+            self.switch.receive_rise = speed.ReceiveRise()
         self.copies = []
         self.cpu_copies = []
         self.read_checks = []
@@ -38,6 +46,10 @@ class Expected:
         self.releases = [release for _, release in log.resets]
         self.block_windows = [(start, release) for start, release in log.resets[1:]]
         self.port_windows = self.soft_reset_windows(log)
+        # A case may hold port stops to their exact cycles: stopped from the cycle of the stop
+        # write's response and running again from that of the restart write's, both two cycles
+        # after their write cycles
+        self.stop_rule = bool(scenario.get("notes", {}).get("stop_rule"))
         self.stopped = self.stopped_windows(log)
         self.init_windows = self.before_init(log)
         # A case may hold frames that start right after a port restarts to the normal rules
@@ -48,9 +60,15 @@ class Expected:
             self.table_windows = self.command_windows(log)
         self.either = {}
         self.pending = []
+        # A case may send frames whose two decisions straddle a FORWARD_CTRL write
+        self.forward_changes = []
+        if scenario.get("notes", {}).get("forward_either"):
+            self.forward_changes = self.forward_writes(log)
         self.time = TimeKeeping(log)
         self.switch.learning.outcomes = self.reported_outcomes(log)
         self.replay(scenario, log)
+        if scenario.get("notes", {}).get("speed_rule"):
+            speed.apply(self, log, scenario)
 
     def stopped_windows(self, log):
         """(port, start, end) in which a port is surely stopped: from the response of the
@@ -67,7 +85,7 @@ class Expected:
             if quiet and port not in open_since:
                 open_since[port] = done
             elif not quiet and port in open_since:
-                windows.append((port, open_since.pop(port), issue))
+                windows.append((port, open_since.pop(port), done if self.stop_rule else issue))
         windows += [(port, start, 10**12) for port, start in open_since.items()]
         return windows
 
@@ -124,13 +142,20 @@ class Expected:
 
     def ignored(self, port, sof):
         """A frame that starts while its port is stopped or before init is not even counted."""
-        if any(window_port == port and start < sof < end for window_port, start, end in
-               self.stopped):
+        if self.stop_rule:
+            if any(window_port == port and start <= sof < end for window_port, start, end in
+                   self.stopped):
+                return True
+        elif any(window_port == port and start < sof < end for window_port, start, end in
+                 self.stopped):
             return True
         return any(release <= sof < first_poll for release, first_poll in self.init_windows)
 
     def cut_by_stop(self, port, sof, eof):
         """A frame still arriving when its port surely stopped ends as bad with a code error."""
+        if self.stop_rule:
+            return any(window_port == port and sof < start <= eof
+                       for window_port, start, _ in self.stopped)
         return any(window_port == port and sof < start and start + 2 <= eof
                    for window_port, start, _ in self.stopped)
 
@@ -235,6 +260,8 @@ class Expected:
             elif kind == "inject":
                 self.inject(log, *payload)
         self.copies.sort(key=lambda copy: copy.sof_cycle)
+        self.frame_ends = log.rx_end
+        self.hold_raised()
         self.unfix_contended()
         self.finish_events(log)
 
@@ -283,6 +310,54 @@ class Expected:
         for _, ident, model, arguments, result in waiting:
             self.merge(ident, result, self.alternative(model, self.tables(), *arguments))
 
+    def hold_raised(self):
+        """Speed commits between a fast-path copy's SOF and its launch cycle, which the model
+        sees only after the frame. The fast path needs the egress at the ingress speed in the
+        two cycles before the decision, and a copy of a 10G frame whose egress is committed to
+        25G from the decision to the cycle before its launch cycle is held to the prefill rule."""
+        for copy in self.copies:
+            history = [(cycle, settings.speed) for cycle, settings in
+                       getattr(copy, "tx_history", ()) if cycle > copy.sof_cycle]
+
+            def speed_at(when, copy=copy, history=history):
+                speed = copy.egress_speed
+                for cycle, value in history:
+                    if cycle <= when:
+                        speed = value
+                return speed
+
+            # A copy whose egress was at the other speed at SOF takes the fast path when the
+            # egress is committed to the frame's speed in D - 2 and D - 1 and it was idle
+            if (getattr(copy, "fast_but_speed", False) and not copy.fast
+                    and speed_at(copy.decided - 2) == copy.ingress_speed
+                    and speed_at(copy.decided - 1) == copy.ingress_speed):
+                copy.fast = True
+                copy.fast_by_change = True
+                copy.store_after = None
+                copy.fast_decided = copy.decided
+                copy.rx_eof = self.frame_ends.get(copy.frame_id, copy.sof_cycle)
+                copy.fixed_cycle = tb.first_strobe(copy.sof_cycle
+                                                   + tb.L_LAUNCH[copy.ingress_speed],
+                                                   copy.ingress_speed,
+                                                   self.switch.tx_phase.get(copy.egress, 0))
+            decided = getattr(copy, "fast_decided", None)
+            if decided is None:
+                continue
+
+            if (speed_at(decided - 2) != copy.ingress_speed
+                    or speed_at(decided - 1) != copy.ingress_speed):
+                copy.fixed_cycle = None
+                copy.fast_decided = None
+                if speed_at(decided - 1) > copy.ingress_speed:
+                    copy.store_after = copy.rx_eof
+                continue
+            last = copy.sof_cycle + tb.L_LAUNCH[tb.SPEED_10G] - 1
+            if copy.ingress_speed == tb.SPEED_10G and any(
+                    speed_at(cycle) == tb.SPEED_25G for cycle in range(decided, last + 1)):
+                copy.fixed_cycle = None
+                copy.speed_held = True
+                self.results[copy.frame_id]["speed_holds"] += 1
+
     def unfix_contended(self):
         """Two frames that ask for one egress in nearly the same cycle may go either way."""
         by_egress = {}
@@ -301,12 +376,15 @@ class Expected:
         eof = log.rx_end.get(ident, sof)
         if self.ignored(record["port"], sof):
             self.results[ident] = {"ignored": True, "error": None, "copies": [], "cpu": None,
-                                   "decision_stomps": 0}
+                                   "decision_stomps": 0, "speed_holds": 0}
             return
         if self.cut_by_stop(record["port"], sof, eof):
             record = dict(record, code_error=0)
         window = [done for done, first, last in self.table_windows if first <= sof <= last]
         model = copying.deepcopy(self.switch) if window else None
+        straddled = [(old, new) for done, old, new in self.forward_changes
+                     if done - FORWARD_BEFORE <= sof <= done + FORWARD_AFTER]
+        before_forward = copying.deepcopy(self.switch) if straddled else None
         try:
             result = self.switch.receive(record, sof, lane == 8, eof)
         except Ambiguous as reason:
@@ -319,9 +397,12 @@ class Expected:
             self.merge(ident, result, self.alternative(model, before, *arguments))
         elif window:
             self.pending.append((window[0], ident, model, arguments, result))
+        if straddled:
+            self.forward_alternatives(result, before_forward, *straddled[0], arguments)
         ingress = record["port"]
         disturbed = self.near_block_reset(sof, eof) or self.near_port_reset(ingress, sof, eof)
         for copy in result["copies"]:
+            self.departure_settings(copy)
             if (disturbed or self.near_port_reset(copy.egress, sof, eof)
                     or self.queued_at_stop(copy)):
                 copy.must = False
@@ -338,11 +419,59 @@ class Expected:
         result = self.switch.inject(record, accept)
         self.results[ident] = result
         for copy in result["copies"]:
+            self.departure_settings(copy)
             end = accept + len(record["body"]) // 32 + RESET_SLACK
-            if self.near_block_reset(accept, end) or self.near_port_reset(copy.egress, accept, end):
+            # A stop of the CPU port drops a packet still being injected and the copies still
+            # queued in its buffer
+            if (self.near_block_reset(accept, end) or self.near_port_reset(copy.egress, accept, end)
+                    or self.near_port_reset(self.num_ports, accept, end)):
                 copy.must = False
                 copy.cut_ok = True
             self.copies.append(copy)
+
+    @staticmethod
+    def forward_writes(log):
+        """(response cycle, old value, new value) of every FORWARD_CTRL write."""
+        changes = []
+        value = reg.GLOBAL_RESET[reg.FORWARD_CTRL]
+        for _, done, address, data, _ in log.writes:
+            if address == reg.FORWARD_CTRL:
+                new = data & reg.GLOBAL_MASK[reg.FORWARD_CTRL]
+                changes.append((done, value, new))
+                value = new
+        return changes
+
+    def forward_alternatives(self, result, before, old, new, arguments):
+        """Every pairing of the old and new FORWARD_CTRL for a frame's early and final decisions
+        may leave, so the copies of all four become optional. The stomps that the final
+        decision adds depend on the pairing, so the frame's stomp count is left to the case."""
+        for copy in result["copies"]:
+            copy.must = False
+            copy.fixed_cycle = None
+        result["decision_stomps"] = None
+        for early, final in ((old, old), (new, new), (old, new), (new, old)):
+            model = copying.deepcopy(before)
+            model.globals[reg.FORWARD_CTRL] = final
+            plain = model.early_map
+
+            def early_map(ingress, frame, decision, model=model, plain=plain, value=early):
+                kept = model.globals[reg.FORWARD_CTRL]
+                model.globals[reg.FORWARD_CTRL] = value
+                try:
+                    return plain(ingress, frame, decision)
+                finally:
+                    model.globals[reg.FORWARD_CTRL] = kept
+
+            model.early_map = early_map
+            other = model.receive(*arguments)
+            for copy in other["copies"]:
+                copy.tx_history = self.switch.tx_history[copy.egress]
+                copy.must = False
+                copy.fixed_cycle = None
+                self.copies.append(copy)
+
+    def departure_settings(self, copy):
+        copy.device_history = self.switch.device_history
 
     def timebase(self, cycle):
         """Time base in force at a cycle, with its origin where the specification puts it."""

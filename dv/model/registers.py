@@ -51,13 +51,13 @@ PORT_STATUS = 0x18
 
 CNT_BASE = 0x4000
 CNT_STRIDE = 0x100
-NUM_COUNTERS = 23
+NUM_COUNTERS = 25
 COUNTERS = (
     "rx_frames", "rx_bytes", "tx_frames", "tx_bytes", "rx_64", "rx_65_127",
     "rx_128_255", "rx_256_511", "rx_512_1023", "rx_1024_1518", "rx_1519_max",
     "drop_fcs", "drop_runt", "drop_oversize", "drop_code", "drop_vlan",
     "drop_admission", "drop_cpu_limit", "drop_disabled", "tx_cut", "tx_stored",
-    "tx_stomped", "decision_stomp",
+    "tx_stomped", "decision_stomp", "speed_hold", "drop_stopped",
 )
 
 VERSION_ID = 0x54470100

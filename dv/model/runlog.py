@@ -45,6 +45,8 @@ class RunLog:
         self.aborts = []
         self.taken = []
         self.resets = []
+        # (port, cycle, speed) of each pattern change of the PCS models, per side
+        self.pcs_speed = {"rx": [], "tx": []}
         self.epochs = {0: None}
         self.end = None
         self.timeout = None
@@ -118,6 +120,8 @@ class RunLog:
             self.end = int(values[0])
         elif kind == "timeout":
             self.timeout = int(values[0])
+        elif kind == "pcsspeed":
+            self.pcs_speed[values[1]].append((int(values[0]), int(values[2]), int(values[3])))
         elif kind == "trace":
             pass
         elif kind == "stimulus_done":

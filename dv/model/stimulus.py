@@ -31,6 +31,11 @@ class Stimulus:
         """Both PCS models of a port change pattern at a cycle of the current epoch."""
         self.commands.append(("speed", self.epoch, cycle, port, speed))
 
+    def change_speed_at_gap(self, port, speed, cycle):
+        """Both PCS models of a port take a new speed at their first frame gap after the next
+        COMMIT from the given cycle on: receive from its write cycle plus 3, transmit plus 7."""
+        self.commands.append(("speedgap", self.epoch, cycle, port, speed))
+
     # Register bus
     def write(self, address, data, cycle=0):
         self.commands.append(("wr", self.epoch, cycle, address, data))
@@ -162,8 +167,8 @@ class Stimulus:
                 lines.append(f"go {command[1]}")
             elif kind == "reset":
                 lines.append(f"reset {command[1]} {command[2]} {command[3]}")
-            elif kind == "speed":
-                lines.append("speed {} {} {} {}".format(*command[1:]))
+            elif kind in ("speed", "speedgap"):
+                lines.append("{} {} {} {} {}".format(*command))
             elif kind == "ready":
                 lines.append(f"ready {command[1]} {command[2]} {command[3]}")
             elif kind == "pps":

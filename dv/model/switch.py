@@ -1,5 +1,6 @@
 """Transaction-level model of the switch: settings, tables, forwarding and egress copies."""
 
+import heapq
 import math
 
 from . import ethernet as eth
@@ -21,6 +22,9 @@ TX_SETTINGS_LEAD = 4
 PREFILL_FACTOR = {(tb.SPEED_25G, tb.SPEED_25G): 12, (tb.SPEED_25G, tb.SPEED_10G): 10,
                   (tb.SPEED_10G, tb.SPEED_25G): 7, (tb.SPEED_10G, tb.SPEED_10G): 1}
 PREFILL_CAP = 448
+# After the receive side of a port rises from 10G to 25G, its frames take no fast path
+# for this many cycles from the first frame's /S/
+RISE_NO_FAST = 4096
 
 
 def pages(length):
@@ -76,6 +80,8 @@ class Copy:
         self.ptp_ok = False
         self.untagged = False
         self.store_after = None
+        # Granted on the fast path
+        self.fast = False
         self.__dict__.update(fields)
 
     def render(self, timebase, departure, lane8):
@@ -93,7 +99,7 @@ class Copy:
                                    self.ingress_speed, self.rx_comp)
             stamp = tb.split_units(tod)
             extra = (self.orig_fcs if self.trailer == 1 else b"") + eth.trailer(
-                stamp, self.device_id, self.ingress)
+                stamp, self.departure_device_id(departure), self.ingress)
             if self.untagged:
                 body = eth.pad(body, eth.MIN_BODY - len(extra))
             body = body + extra
@@ -114,6 +120,15 @@ class Copy:
             if self.sof_cycle < cycle <= departure - TX_SETTINGS_LEAD:
                 self.trailer, self.ptp, self.tx_comp, self.egress_speed = (
                     settings.trailer, settings.ptp, settings.tx_comp, settings.speed)
+
+    def departure_device_id(self, departure):
+        """DEVICE_ID as it stands TX_SETTINGS_LEAD cycles before the /S/ strobe, from the history
+        of its writes, and as at SOF for a copy given no history."""
+        value = self.device_id
+        for cycle, written in getattr(self, "device_history", None) or ():
+            if self.sof_cycle < cycle <= departure - TX_SETTINGS_LEAD:
+                value = written
+        return value
 
     def uses_time(self):
         """True when any setting the copy may leave with needs the time of day."""
@@ -175,10 +190,19 @@ class Switch:
         # path and so left on a known cycle, None otherwise
         self.egress_idle_from = {port: None for port in ports}
         self.queued_until = {}
+        # Pages held by each ingress's frames, as a heap on the cycle that frees them, and
+        # their sum
         self.held = {port: [] for port in ports}
+        self.held_pages = {port: 0 for port in ports}
         self.multicast_head = {port: -10**9 for port in ports}
         self.table_status = []
         self.tx_history = {port: [] for port in ports}
+        self.device_history = []
+        self.rx_last_speed = {port: tb.SPEED_25G for port in ports}
+        self.rx_rise = {port: None for port in ports}
+        # Tracker of receive speed rises, when the run follows the rule for speed changes
+        rise = getattr(self, "receive_rise", None)
+        self.receive_rise = type(rise)() if rise is not None else None
         self.table_result = None
         self.table_entry = None
 
@@ -210,6 +234,8 @@ class Switch:
             self.globals[address] = data & reg.GLOBAL_MASK[address]
             if address == reg.AGING_PERIOD:
                 self.learning.set_period(self.globals[address])
+            if address == reg.DEVICE_ID:
+                self.device_history.append((self.now, self.device_id))
         elif address in reg.STAGING:
             self.staging[address] = data & reg.STAGING_MASK[address]
         elif address == reg.COMMIT and data & 1:
@@ -431,7 +457,17 @@ class Switch:
         error, body, orig_fcs = self.verdict(ingress, frame, record["code_error"])
         parsed = eth.Parsed(frame)
         result = {"decision": decision, "error": error, "copies": [], "cpu": None,
-                  "decision_stomps": 0}
+                  "decision_stomps": 0, "speed_holds": 0}
+        if settings.speed == tb.SPEED_25G and self.rx_last_speed[ingress] == tb.SPEED_10G:
+            self.rx_rise[ingress] = sof
+        self.rx_last_speed[ingress] = settings.speed
+        rising = (self.rx_rise[ingress] is not None
+                  and 0 <= sof - self.rx_rise[ingress] < RISE_NO_FAST)
+        # A frame soon after its port's receive speed rose to 25G takes no fast path
+        rise_blocked = False
+        if self.receive_rise is not None:
+            rise_blocked = self.receive_rise.observe(ingress, sof, settings.speed)
+        result["rise_blocked"] = rise_blocked
         if decision["drop"] or not self.active[ingress].values[reg.PORT_CTRL] & 1:
             return result
         in_speed = settings.speed
@@ -450,8 +486,10 @@ class Switch:
 
         # Admission reserves an MTU-sized frame; while stored frames may still fill the
         # buffer, the model cannot tell whether this one is admitted
-        self.held[ingress] = [(until, count) for until, count in self.held[ingress] if until > sof]
-        in_use = sum(count for _, count in self.held[ingress])
+        held = self.held[ingress]
+        while held and held[0][0] <= sof:
+            self.held_pages[ingress] -= heapq.heappop(held)[1]
+        in_use = self.held_pages[ingress]
         crowded = in_use + pages(settings.mtu) > PAGES
         last_departure = eof
 
@@ -485,13 +523,22 @@ class Switch:
             idle = (tail_gone
                     and self.egress_last_request[egress] + NEAR_REQUEST <= sof
                     and self.queued_until.get(queue_key, -10**9) + IDLE_MARGIN <= sof)
-            fast = settings.cut and out.speed == in_speed and idle and in_early
+            fast = (settings.cut and out.speed == in_speed and idle and in_early and not rising
+                    and not rise_blocked)
+            # A COMMIT between the frame's SOF and its decision may still bring the egress to
+            # the frame's speed, which the fast path compares in D - 2 and D - 1
+            copy.fast_but_speed = (settings.cut and out.speed != in_speed and idle and in_early
+                                   and not rising and not rise_blocked)
+            copy.decided = decided
             if not in_final and not fast:
                 # Only a copy that the early decision launched can be stomped by the final one
                 continue
             if fast:
+                copy.fast = True
                 copy.fixed_cycle = tb.first_strobe(sof + tb.L_LAUNCH[in_speed], out.speed,
                                                    self.tx_phase[egress])
+                copy.fast_decided = decided
+                copy.rx_eof = eof
                 start = copy.fixed_cycle
             else:
                 stored = not settings.cut or out.speed > in_speed
@@ -537,7 +584,8 @@ class Switch:
             self.egress_last_request[egress] = sof
             result["copies"].append(copy)
 
-        self.held[ingress].append((last_departure + 16, pages(len(frame))))
+        heapq.heappush(self.held[ingress], (last_departure + 16, pages(len(frame))))
+        self.held_pages[ingress] += pages(len(frame))
 
         if (decision["map"] >> self.cpu) & 1 and not error:
             result["cpu"] = CpuCopy(frame_id=record["id"], ingress=ingress,

@@ -39,6 +39,9 @@ class tg_axil_master;
   bit rready;
   logic [REG_ADDR_W-1:0] address;
   logic [31:0] wdata;
+  // Write cycle of the latest COMMIT, for PCS models that change speed after it
+  int commit_count;
+  longint unsigned commit_cycle;
 
   function new();
     state   = BUS_IDLE;
@@ -47,6 +50,9 @@ class tg_axil_master;
     arvalid = 1'b0;
     bready  = 1'b0;
     rready  = 1'b0;
+
+    commit_count = 0;
+    commit_cycle = 0;
   endfunction
 
   function bit busy();
@@ -82,6 +88,10 @@ class tg_axil_master;
         if (!awvalid && !wvalid) begin
           // The later of the two handshakes fixes when a time-base write acts
           $fdisplay(log_fd, "wa %0d %04x", cycle, head.address);
+          if (head.address == REG_COMMIT && head.data[0]) begin
+            commit_count++;
+            commit_cycle = cycle;
+          end
           state = BUS_WRITE_RESPONSE;
         end
       end

@@ -12,11 +12,16 @@ class tg_pcs_rx_model;
   int position;
   int gap;
   int deficit;
+  // Speed taken at the first frame gap from switch_at on
+  int next_speed;
+  longint unsigned switch_at;
 
   function new(int port, int speed, int phase);
     this.port = port;
     this.speed = speed;
     this.phase = phase;
+    next_speed = speed;
+    switch_at = '1;
     current = null;
     gap = 1000;
     deficit = 0;
@@ -32,6 +37,8 @@ class tg_pcs_rx_model;
     head = queue[0];
     if (!head.due(cycle)) return 1'b0;
     if (head.lane >= 0 && head.lane != lane) return 1'b0;
+    // A frame that ends in this word leaves the pattern change to the next word
+    if (cycle >= switch_at) return 1'b0;
     return gap >= IPG_BYTES - DEFICIT_MAX + deficit;
   endfunction
 
@@ -68,6 +75,11 @@ class tg_pcs_rx_model;
     control = '1;
     for (int lane = 0; lane < LANES; lane++) begin
       data[8*lane+:8] = XGMII_IDLE;
+    end
+    if (current == null && cycle >= switch_at) begin
+      speed = next_speed;
+      switch_at = '1;
+      $fdisplay(log_fd, "pcsspeed %0d rx %0d %0d", port, cycle, speed);
     end
     if (!pattern_valid(cycle, speed, phase)) return 1'b0;
 

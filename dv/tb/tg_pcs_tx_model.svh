@@ -20,11 +20,16 @@ class tg_pcs_tx_model;
   bit broken;
   bit preamble_ok;
   int violations;
+  // Speed taken at the first frame gap from switch_at on
+  int next_speed;
+  longint unsigned switch_at;
 
   function new(int port, int speed, int phase);
     this.port = port;
     this.speed = speed;
     this.phase = phase;
+    next_speed = speed;
+    switch_at = '1;
     in_frame = 1'b0;
     gap = 100000;
     violations = 0;
@@ -45,6 +50,16 @@ class tg_pcs_tx_model;
     if (violations <= 20) begin
       $fdisplay(log_fd, "txviol %0d %0d %0d %02x %0d", port, cycle, lane, value, control);
     end
+  endfunction
+
+  // Strobe of a cycle, after a pending speed change that falls due at a frame gap
+  function bit strobe(longint unsigned cycle);
+    if (!in_frame && cycle >= switch_at) begin
+      speed = next_speed;
+      switch_at = '1;
+      $fdisplay(log_fd, "pcsspeed %0d tx %0d %0d", port, cycle, speed);
+    end
+    return pattern_valid(cycle, speed, phase);
   endfunction
 
   function void abort(longint unsigned cycle);

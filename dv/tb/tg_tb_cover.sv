@@ -191,6 +191,7 @@ module tg_tb_cover
       bins sent_stored = {20};
       bins sent_stomped = {21};
       bins decision_stomp = {22};
+      bins speed = {23};
     }
   endgroup
 

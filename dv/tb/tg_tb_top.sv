@@ -27,6 +27,11 @@ module tg_tb_top;
     bit level;
   } tg_pps_step_t;
 
+  // Cycles from a COMMIT's write cycle to the first frame gap at which the receive and the
+  // transmit model may change pattern
+  longint unsigned rx_commit_lead;
+  longint unsigned tx_commit_lead;
+
   // DUT connections
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -138,6 +143,10 @@ module tg_tb_top;
   tg_axil_master axil_master;
   tg_reset_t reset_queue[$];
   tg_speed_change_t speed_queue[$];
+  int tx_speed_next[NUM_PORTS];
+  tg_speed_change_t gap_queue[$];
+  tg_speed_change_t armed_changes[$];
+  int armed_commit_counts[$];
   tg_pps_step_t pps_queue[$];
   bit pps_in_level;
   logic pps_out_seen;
@@ -237,6 +246,14 @@ module tg_tb_top;
           speed_item.speed = speed;
           speed_queue.push_back(speed_item);
         end
+        "speedgap": begin
+          code = $fscanf(fd, "%d %d %d %d", epoch, at, port, speed);
+          speed_item.epoch = epoch;
+          speed_item.cycle = at;
+          speed_item.port = port;
+          speed_item.speed = speed;
+          gap_queue.push_back(speed_item);
+        end
         "pps": begin
           code = $fscanf(fd, "%d %d %d", epoch, at, level);
           pps_item.epoch = epoch;
@@ -271,12 +288,15 @@ module tg_tb_top;
     if (!$value$plusargs("inject_valid=%d", valid_percent)) valid_percent = 70;
     // Word trace of one port's PCS pins, for debugging only
     if (!$value$plusargs("trace_port=%d", trace_port)) trace_port = -1;
+    if (!$value$plusargs("rx_commit_lead=%d", rx_commit_lead)) rx_commit_lead = 3;
+    if (!$value$plusargs("tx_commit_lead=%d", tx_commit_lead)) tx_commit_lead = 7;
     log_fd = $fopen(log_path, "w");
     for (int i = 0; i < MAX_EPOCHS; i++) epoch_base[i] = UNSET;
     epoch_base[0] = FIRST_RESET_CYCLES;
     for (int port = 0; port < NUM_PORTS; port++) begin
       rx_model[port] = new(port, 1, 0);
       tx_model[port] = new(port, 1, 0);
+      tx_speed_next[port] = -1;
     end
     axis_source = new(valid_percent, seed);
     axis_sink = new(seed + 1);
@@ -296,7 +316,9 @@ module tg_tb_top;
 
   function automatic bit stimulus_busy();
     if (axis_source.busy() || axil_master.busy() || reset_queue.size() != 0) return 1'b1;
-    if (speed_queue.size() != 0) return 1'b1;
+    if (speed_queue.size() != 0 || gap_queue.size() != 0) return 1'b1;
+    if (armed_changes.size() != 0) return 1'b1;
+    foreach (tx_speed_next[port]) if (tx_speed_next[port] >= 0) return 1'b1;
     if (pps_queue.size() != 0) return 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (rx_model[port].busy()) return 1'b1;
@@ -316,13 +338,36 @@ module tg_tb_top;
       $fdisplay(log_fd, "reset %0d %0d", cycle, reset_end);
       void'(reset_queue.pop_front());
     end
-    // A port's models change pattern together; the stimulus keeps the port idle meanwhile
+    // The receive model changes pattern at the cycle given. The transmit model
+    // waits for the end of a frame on the wire, so no frame is sent at two
+    // speeds.
     while (speed_queue.size() != 0 && epoch_due(
         speed_queue[0].epoch, cycle, speed_queue[0].cycle
     )) begin
       rx_model[speed_queue[0].port].speed = speed_queue[0].speed;
-      tx_model[speed_queue[0].port].speed = speed_queue[0].speed;
+      tx_speed_next[speed_queue[0].port] = speed_queue[0].speed;
       void'(speed_queue.pop_front());
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (tx_speed_next[port] >= 0 && !tx_model[port].in_frame) begin
+        tx_model[port].speed = tx_speed_next[port];
+        tx_speed_next[port] = -1;
+      end
+    end
+    // A change at the frame gap waits for the next COMMIT from its cycle on
+    while (gap_queue.size() != 0 && epoch_due(
+        gap_queue[0].epoch, cycle, gap_queue[0].cycle
+    )) begin
+      armed_commit_counts.push_back(axil_master.commit_count);
+      armed_changes.push_back(gap_queue.pop_front());
+    end
+    while (armed_changes.size() != 0 && axil_master.commit_count > armed_commit_counts[0]) begin
+      rx_model[armed_changes[0].port].next_speed = armed_changes[0].speed;
+      rx_model[armed_changes[0].port].switch_at  = axil_master.commit_cycle + rx_commit_lead;
+      tx_model[armed_changes[0].port].next_speed = armed_changes[0].speed;
+      tx_model[armed_changes[0].port].switch_at  = axil_master.commit_cycle + tx_commit_lead;
+      void'(armed_commit_counts.pop_front());
+      void'(armed_changes.pop_front());
     end
 
     in_reset = cycle < reset_end;
@@ -332,7 +377,7 @@ module tg_tb_top;
       tb_dut_rx_valid[port]  <= rx_model[port].step(cycle, data, control);
       tb_dut_rx_data[port]   <= data;
       tb_dut_rx_ctrl[port]   <= control;
-      tb_dut_tx_strobe[port] <= pattern_valid(cycle, tx_model[port].speed, tx_model[port].phase);
+      tb_dut_tx_strobe[port] <= tx_model[port].strobe(cycle);
     end
 
     axis_source.drive(cycle);
