@@ -1,5 +1,5 @@
 rtl/tg_pkg.sv
-rtl/arb/tg_rr_pick.sv
+rtl/arb/tg_round_robin_pick.sv
 rtl/arb/tg_arb_fast.sv
 rtl/arb/tg_arb_grant.sv
 rtl/arb/tg_arb_request.sv

@@ -38,6 +38,7 @@ module tb_arbiter;
       .ibm_arb_release(ibm_arb_release),
       .arb_ibm_chain(arb_ibm_chain),
       .arb_xbar_conn(arb_xbar_conn),
+      .arb_egress_stale(),
       .arb_egress_launch(arb_egress_launch)
   );
 
@@ -112,6 +113,7 @@ module tb_arbiter;
   bit h_mc[HIST][N][N];
   int h_room[HIST];
   int h_cpu_words[HIST][N];
+  bit h_cpu_fit[HIST][N];
   bit exp_fast_valid[HIST][N];
   bit exp_fast_map[HIST][N][N];
   bit exp_fast_mc[HIST][N];
@@ -155,6 +157,20 @@ module tb_arbiter;
   bit r_phase[N];
   int r_passes[N];
   int max_passes;
+
+  // Claim of the CPU egress: the age of each CPU copy, the claimed ingress
+  // (-1 for none), whether the claim is older than the ingress's reservation
+  // and whether it holds its stream, and the claims an aged copy has seen
+  int cpu_age[N];
+  int c_port;
+  int c_pointer;
+  bit c_older;
+  bit c_ready;
+  int c_seen[N];
+  int c_starts;
+  int max_claims_seen;
+  int cpu_since[N];
+  int max_cpu_wait;
 
   // Fairness and gap measurement
   int normal_grants;
@@ -266,7 +282,7 @@ module tb_arbiter;
                    "CPU egress granted to %0d: %0d words, room %0d", i, h_cpu_words[q][i], h_room[q]
                    ));
             end
-            rate = (e == int'(CPU_PORT)) ? 0 : (h_fast_map[a][e] ? RATE_25G : RATE_10G);
+            rate = (e == int'(CPU_PORT)) ? RATE_10G : (h_fast_map[a][e] ? RATE_25G : RATE_10G);
           end
         end else begin
           bit reserved_set;
@@ -385,6 +401,75 @@ module tb_arbiter;
     end
   endtask
 
+  bit cpu_granted[N];
+  bit cpu_hold[N];
+  bit cpu_ok[N];
+
+  // Claim for the next cycle, from the CPU copies of this cycle. A CPU copy
+  // that has waited RESERVE_AGE cycles is aged, and one aged ingress at a
+  // time holds the claim, taken round-robin, until its copy is granted or its
+  // request drops.
+  task automatic claim_model();
+    bit waiting[N];
+    bit aged[N];
+    bit any_aged;
+    if ((c_port >= 0) != (dut.cpu_claim_q != '0) ||
+        (c_port >= 0 && !dut.cpu_claim_q[c_port]) || dut.cpu_claim_ready_q != c_ready ||
+        dut.u_request.cpu_claim_older_q != c_older)
+      fail($sformatf("CPU claim differs from the model (port %0d, ready %0d, older %0d)", c_port,
+                     c_ready, c_older));
+    any_aged = 1'b0;
+    for (int i = 0; i < n_ports; i++) begin
+      waiting[i] = pend_uc[i][CPU_PORT] && mask_enable[i] && mask_enable[CPU_PORT];
+      aged[i] = waiting[i] && cpu_age[i] == RESERVE_AGE && !cpu_granted[i];
+      if (aged[i]) any_aged = 1'b1;
+      if (!waiting[i] || cpu_granted[i]) begin
+        if (cpu_since[i] >= 0 && cyc - cpu_since[i] > max_cpu_wait) max_cpu_wait = cyc - cpu_since[i];
+        cpu_since[i] = -1;
+      end else if (cpu_since[i] < 0) begin
+        cpu_since[i] = cyc;
+      end
+    end
+
+    if (c_port < 0) begin
+      if (any_aged) begin
+        for (int k = 0; k < n_ports; k++) begin
+          int j;
+          j = (c_pointer + k) % n_ports;
+          if (aged[j]) begin
+            c_port = j;
+            c_older = !r_valid[j];
+            c_ready = 1'b0;
+            c_pointer = (j + 1) % n_ports;
+            break;
+          end
+        end
+        c_starts++;
+        for (int i = 0; i < n_ports; i++) begin
+          if (aged[i] && i != c_port) begin
+            c_seen[i]++;
+            if (c_seen[i] > max_claims_seen) max_claims_seen = c_seen[i];
+            if (c_seen[i] > n_ports - 1)
+              fail($sformatf("CPU copy of %0d passed over by %0d claims", i, c_seen[i]));
+          end
+        end
+      end
+    end else if (cpu_granted[c_port] || !waiting[c_port]) begin
+      c_port = -1;
+      c_older = 1'b0;
+      c_ready = 1'b0;
+    end else begin
+      c_older = c_older || !r_valid[c_port];
+      c_ready = cpu_hold[c_port] && (c_ready || cpu_ok[c_port]);
+    end
+
+    for (int i = 0; i < n_ports; i++) begin
+      if (!aged[i] || c_port == i) c_seen[i] = 0;
+      if (!waiting[i] || cpu_granted[i]) cpu_age[i] = 0;
+      else if (cpu_age[i] != RESERVE_AGE) cpu_age[i]++;
+    end
+  endtask
+
   // Request stage model, written from the reservation rule: what each
   // ingress may take, its masked requests, and its reservation for the next
   // cycle. The arbiter's own reservation registers must match it.
@@ -395,30 +480,57 @@ module tb_arbiter;
       int free;
       int rate;
       int rate_held;
+      int reserve_rate;
       bit one_free;
       bit two_free;
       bit reserve_fast;
       bit reserve_fits;
+      bit both_fit;
       bit other_stream;
       bit other_fast;
       bit other_slow;
       bit reserve_ok;
       bit ready;
+      bit line_granted;
+      bit line_ahead;
+      bit cpu_ahead;
       free = stream_free_count(i);
       one_free = free >= 1;
       two_free = free >= 2;
       rate = h_rate[c][i];
       reserve_fast = r_valid[i] && seen_speed[r_egress[i]];
-      rate_held = rate + (r_valid[i] ? (reserve_fast ? RATE_25G : RATE_10G) : 0);
-      reserve_fits = r_valid[i] &&
-          (reserve_fast ? rate + RATE_25G <= READ_BUDGET : rate + RATE_10G <= READ_BUDGET);
-      other_stream = reserve_fits ? two_free : one_free;
+      reserve_rate = reserve_fast ? RATE_25G : RATE_10G;
+
+      // The claim holds a stream and the 10G rate while its frame fits, as
+      // the room and head were seen in the cycle before
+      cpu_granted[i] = arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast &&
+          arb_ibm_grant[i].port_map[CPU_PORT];
+      cpu_hold[i] = c_port == i && !cpu_granted[i] && h_cpu_fit[prev][i];
+
+      rate_held = rate + (r_valid[i] ? reserve_rate : 0) + (cpu_hold[i] ? RATE_10G : 0);
+      reserve_fits = r_valid[i] && rate + reserve_rate <= READ_BUDGET;
+      both_fit = rate + reserve_rate + RATE_10G <= READ_BUDGET;
+      other_stream = free >= 1 + int'(reserve_fits) + int'(cpu_hold[i]);
       other_fast = other_stream && rate_held + RATE_25G <= READ_BUDGET;
       other_slow = other_stream && rate_held + RATE_10G <= READ_BUDGET;
-      reserve_ok = reserve_fits && one_free;
+
+      // Phase in which the reserved copy holds its stream and budget, from
+      // the first request that passes the mask with the reservation in force
+      ready = r_valid[i] && h_r_valid[prev][i] && h_r_ok[prev][i] &&
+          (r_mc[i] ? h_req_mc[prev][i][r_egress[i]] : h_req_uc[prev][i][r_egress[i]]);
+
+      // Between the reservation and the claim the older goes first, and one
+      // that already holds its stream keeps it
+      line_granted = arb_ibm_grant[i].valid && !arb_ibm_grant[i].fast &&
+          arb_ibm_grant[i].mc == r_mc[i] && arb_ibm_grant[i].port_map[r_egress[i]];
+      line_ahead = reserve_fits && !line_granted && (ready || (!c_older && !c_ready));
+      cpu_ahead = cpu_hold[i] && (c_ready || (c_older && !ready));
+      reserve_ok = reserve_fits && (cpu_ahead ? (both_fit && two_free) : one_free);
+      cpu_ok[i] = cpu_hold[i] && (line_ahead ? (both_fit && two_free) :
+                                  (rate + RATE_10G <= READ_BUDGET && one_free));
 
       if (dut.watch_valid_q[i] != w_valid[i] || dut.reserve_valid_q[i] != r_valid[i] ||
-          (w_valid[i] && (!dut.reserve_map_q[i][r_egress[i]] || dut.reserve_mc_q[i] != r_mc[i])))
+          (w_valid[i] && (!dut.reserve_map_q[i][r_egress[i]] || dut.reserve_multicast_q[i] != r_mc[i])))
         fail($sformatf("ingress %0d reservation differs from the model", i));
       h_r_valid[c][i] = r_valid[i];
       h_r_mc[c][i] = r_mc[i];
@@ -432,7 +544,7 @@ module tb_arbiter;
         speed_ok = seen_speed[e] ? other_fast : other_slow;
         here = r_valid[i] && r_egress[i] == e;
         if (e == int'(CPU_PORT)) begin
-          h_uc_allow[c][i][e] = other_stream;
+          h_uc_allow[c][i][e] = (c_port == i) ? cpu_ok[i] : other_slow;
           h_mc_allow[c][i][e] = 1'b0;
         end else if (here) begin
           h_uc_allow[c][i][e] = r_mc[i] ? speed_ok : reserve_ok;
@@ -443,15 +555,12 @@ module tb_arbiter;
         end
         h_req_uc[c][i][e] = pend_uc[i][e] && h_uc_allow[c][i][e] && mask_enable[e] &&
             mask_enable[i];
-        if (e == int'(CPU_PORT) && cpu_words[i] > int'(cpu_room_words)) h_req_uc[c][i][e] = 1'b0;
+        if (e == int'(CPU_PORT) && (cpu_words[i] > int'(cpu_room_words) || (c_port >= 0 && c_port != i)))
+          h_req_uc[c][i][e] = 1'b0;
         h_req_mc[c][i][e] = pend_mc[i][e] && h_mc_allow[c][i][e] && mask_enable[e] &&
             mask_enable[i];
       end
 
-      // Phase in which the reserved copy holds its stream and budget, from
-      // the first request that passes the mask with the reservation in force
-      ready = r_valid[i] && h_r_valid[prev][i] && h_r_ok[prev][i] &&
-          (r_mc[i] ? h_req_mc[prev][i][r_egress[i]] : h_req_uc[prev][i][r_egress[i]]);
       if (dut.reserve_ready[i] != ready)
         fail($sformatf(
              "ingress %0d reservation ready %0d, model %0d", i, dut.reserve_ready[i], ready));
@@ -490,6 +599,8 @@ module tb_arbiter;
         end
       end
     end
+
+    claim_model();
 
     // Watch and reservation for the next cycle. The watch picks from the
     // copies requesting in the previous cycle.
@@ -666,6 +777,7 @@ module tb_arbiter;
     for (int i = 0; i < n_ports; i++) begin
       h_rate[c][i] = ingress_rate(i);
       h_cpu_words[c][i] = cpu_words[i];
+      h_cpu_fit[c][i] = !pend_uc[i][CPU_PORT] || cpu_words[i] <= int'(cpu_room_words);
       for (int s = 0; s < STREAMS; s++) h_stream_busy[c][i][s] = m_stream_busy[i][s];
     end
     h_room[c] = cpu_room_words;
@@ -783,8 +895,10 @@ module tb_arbiter;
 
   // Chain map, against the rule worked out here from the inputs of the cycle
   // before: open while no other ingress requests the egress, the ingress's
-  // head of the other class does not, and no reservation of the ingress is
-  // for another copy
+  // head of the other class does not, no reservation of the ingress is for
+  // another copy, and the egress has no connection left from before a stop.
+  // That last mark is the arbiter's own register, so this model does not
+  // check it.
   tg_chain_t chain_expect[N];
   bit chain_expect_valid;
   int chain_open_seen;
@@ -817,12 +931,13 @@ module tb_arbiter;
           for (int j = 0; j < n_ports; j++) begin
             if (j != i && (ibm_arb_req[j].uc_req[e] || ibm_arb_req[j].mc_req[e])) other = 1'b1;
           end
-          open = dut.enable_map_q[i] && dut.enable_map_q[e] && e != int'(CPU_PORT) && !other;
+          open = dut.enable_map_q[i] && dut.enable_map_q[e] && !dut.egress_stale_q[e] &&
+              e != int'(CPU_PORT) && !other;
           here = dut.reserve_valid_q[i] && dut.reserve_map_q[i][e];
           chain_expect[i].uc_map[e] = open && !ibm_arb_req[i].mc_req[e] &&
-              (!dut.reserve_valid_q[i] || (here && !dut.reserve_mc_q[i]));
+              (!dut.reserve_valid_q[i] || (here && !dut.reserve_multicast_q[i]));
           chain_expect[i].mc_map[e] = open && !ibm_arb_req[i].uc_req[e] &&
-              (!dut.reserve_valid_q[i] || (here && dut.reserve_mc_q[i]));
+              (!dut.reserve_valid_q[i] || (here && dut.reserve_multicast_q[i]));
         end
       end
       chain_expect_valid = 1'b1;
@@ -918,6 +1033,9 @@ module tb_arbiter;
     max_rounds = 0;
     max_passes = 0;
     max_wait_cycles = 0;
+    max_claims_seen = 0;
+    max_cpu_wait = 0;
+    c_starts = 0;
     r_starts = 0;
     seen_speed = '1;
     seen_enable = '1;
@@ -971,6 +1089,9 @@ module tb_arbiter;
       r_passes[i] = 0;
       w_valid[i] = 1'b0;
       w_age[i] = 0;
+      cpu_age[i] = 0;
+      c_seen[i] = 0;
+      cpu_since[i] = -1;
       for (int e = 0; e < n_ports; e++) begin
         r_candidate_q[i][0][e] = 1'b0;
         r_candidate_q[i][1][e] = 1'b0;
@@ -989,6 +1110,10 @@ module tb_arbiter;
       end
     end
     handovers = 0;
+    c_port = -1;
+    c_pointer = 0;
+    c_older = 1'b0;
+    c_ready = 1'b0;
     for (int k = 0; k < HIST; k++) begin
       for (int e = 0; e < n_ports; e++) begin
         exp_taken[k][e] = 1'b0;
@@ -1012,6 +1137,8 @@ module tb_arbiter;
     $display("arbiter: longest wait of a copy to an Ethernet egress %0d cycles (%s)",
              max_wait_cycles, max_wait_copy);
     $display("arbiter: longest head wait %0d cycles (%s)", max_head_wait, max_head_pair);
+    $display("arbiter: CPU egress claims %0d, most claims of others seen by an aged copy %0d (bound %0d), longest CPU copy wait %0d cycles",
+             c_starts, max_claims_seen, N - 1, max_cpu_wait);
     $display("arbiter: release-to-grant gaps at a waited-for egress: %0d measured, max %0d idle",
              gap_count, gap_max);
     $display("arbiter: gaps of 0, 1, 2, 3+ idle cycles: %0d %0d %0d %0d", gap_hist[0], gap_hist[1],
@@ -1261,7 +1388,7 @@ module tb_arbiter;
     if (most != 1) fail($sformatf("25G read streams: %0d, expected 1", most));
     drain();
 
-    // CPU streams reserve nothing
+    // A CPU stream takes the 10G rate, which fits beside one 25G stream
     speed_want = '1;
     room_value = 1000;
     pend_uc[0][1] = 1'b1;
@@ -1444,6 +1571,59 @@ module tb_arbiter;
       fail("the first stream freed at ingress 0 did not go to the reserved head");
     if (fast_during == 0) fail("no fast grant while the read streams were busy");
     end_test("reserve_stream");
+  endtask
+
+  // A CPU copy of an ingress whose read streams its line copies keep busy,
+  // while other ingresses keep the CPU egress busy. Once aged it claims the
+  // CPU egress and holds the next free stream, so it is granted within the
+  // bound of the interface with the transfer length as X and no wait for room.
+  task automatic test_cpu_claim();
+    int since;
+    int waited;
+    bit claimed;
+    int limit;
+    begin_test("cpu_claim");
+    quiet_settings();
+    speed_want = '0;
+    len_min = 300;
+    len_max = 300;
+    room_value = 1000;
+    limit = RESERVE_AGE + N * (2 * len_max + 24);
+    since = -1;
+    waited = -1;
+    claimed = 1'b0;
+    for (int k = 0; k < limit + 400 && waited < 0; k++) begin
+      for (int e = 1; e <= 8; e++) begin
+        if (!pend_uc[0][e]) begin
+          pend_uc[0][e] = 1'b1;
+          pend_since_uc[0][e] = cyc;
+        end
+      end
+      for (int i = 1; i <= 4; i++) begin
+        if (!pend_uc[i][CPU_PORT]) begin
+          pend_uc[i][CPU_PORT] = 1'b1;
+          pend_since_uc[i][CPU_PORT] = cyc;
+          cpu_words[i] = 10;
+        end
+      end
+      if (k == 100) begin
+        if (busy_streams(0) != READ_STREAMS) fail("line copies did not fill ingress 0");
+        pend_uc[0][CPU_PORT] = 1'b1;
+        pend_since_uc[0][CPU_PORT] = cyc;
+        cpu_words[0] = 40;
+        since = cyc;
+      end
+      step();
+      if (c_port == 0) claimed = 1'b1;
+      if (since >= 0 && granted(0, CPU_PORT, 1'b0)) waited = cyc - since;
+    end
+    $display("cpu_claim: CPU copy of the loaded ingress granted after %0d cycles (bound %0d), claimed %0d",
+             waited, limit, claimed);
+    if (waited < 0) fail("CPU copy of the loaded ingress never granted");
+    else if (waited > limit) fail($sformatf("CPU copy waited %0d cycles, bound %0d", waited, limit));
+    if (!claimed) fail("CPU copy of the loaded ingress never claimed the CPU egress");
+    drain();
+    end_test("cpu_claim");
   endtask
 
   // A 25G head refused for budget by 10G streams is granted before more 10G
@@ -1716,6 +1896,8 @@ module tb_arbiter;
             "chain map from 3 to 7 open %0d cycles while port %0d was stopped", open_cycles, stopped
             ));
       enable_want[stopped] = 1'b1;
+      // A connection to port 7 made before its stop keeps the map shut until it ends
+      for (int k = 0; k < 2000 && dut.egress_busy_q[7]; k++) step();
       run_cycles(4);
       if (!arb_ibm_chain[3].uc_map[7])
         fail($sformatf("chain map from 3 to 7 not open again after port %0d restarted", stopped));
@@ -1729,6 +1911,7 @@ module tb_arbiter;
     test_fast_vs_normal();
     test_stream_budget();
     test_cpu_room();
+    test_cpu_claim();
     test_regrant_gap();
     test_full_contention();
     test_handover();

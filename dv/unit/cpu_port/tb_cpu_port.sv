@@ -387,7 +387,7 @@ module tb_cpu_port;
             "forwarding result not two cycles after sop");
       inject_fwd_due = 1'b0;
       check(
-          cpu_ibm_fwd.final_dec && !cpu_ibm_fwd.drop &&
+          cpu_ibm_fwd.final_decision && !cpu_ibm_fwd.drop &&
             cpu_ibm_fwd.port_map == inject_current.port_map && cpu_ibm_fwd.untag_map == '0 &&
             cpu_ibm_fwd.cpu_reason == CPU_REASON_INJECT && cpu_ibm_fwd.vid == '0 &&
             cpu_ibm_fwd.mc_class == first_byte[0],
@@ -558,6 +558,7 @@ module tb_cpu_port;
   int unsigned words_delivered;
   int unsigned lengths_delivered[$];
   int unsigned tx_events;
+  int unsigned stop_discards;
 
   initial begin : ready_driver
     m_axis_tready = 1'b0;
@@ -630,6 +631,9 @@ module tb_cpu_port;
           lengths_delivered.push_back(sink_current.total);
         end
       end
+    end
+    if (rst_n) begin
+      stop_discards += 32'(tx_stat_evt.discarded);
     end
     if (rst_n && tx_stat_evt.valid) begin
       tx_events++;
@@ -758,6 +762,7 @@ module tb_cpu_port;
   task automatic test_soft_reset();
     int unsigned frames_before;
     int unsigned delivered_before;
+    int unsigned discards_before;
     // Inject frame cut by a soft reset ends bad; the rest of it is discarded
     frames_before = inject_frames_out;
     fork
@@ -781,6 +786,7 @@ module tb_cpu_port;
     // A frame arriving for the CPU during soft reset is discarded
     drain_all();
     delivered_before = frames_delivered;
+    discards_before = stop_discards;
     ctl.soft_reset   = 1'b1;
     begin
       receive_expect_t unused;
@@ -792,6 +798,7 @@ module tb_cpu_port;
     receive_frame(200, 1'b0, rnd());
     repeat (200) next_cycle();
     check(frames_delivered == delivered_before + 1, "frame in soft reset not discarded");
+    check(stop_discards == discards_before + 1, "frame in soft reset not counted once");
   endtask
 
   // Events offered while the port is disabled or in soft reset are dropped,
@@ -855,6 +862,7 @@ module tb_cpu_port;
     events_delivered = 0;
     frames_delivered = 0;
     tx_events = 0;
+    stop_discards = 0;
     traffic_abort = 1'b0;
     xbar_drive = '0;
     ready_seen = 1'b0;

@@ -45,7 +45,7 @@ module tb_ctrl;
   logic [NUM_XPORTS-1:0] port_busy_map;
   logic init_done;
   tg_rx_evt_t rx_stat_evt[NUM_PORTS];
-  tg_ibm_evt_t ibm_stat_evt[NUM_XPORTS];
+  tg_ibm_evt_t ibm_stats_event[NUM_XPORTS];
   tg_tx_evt_t tx_stat_evt[NUM_XPORTS];
   tg_global_evt_t global_stat_evt;
 
@@ -79,7 +79,7 @@ module tb_ctrl;
       .lookup_ctrl_busy(lookup_ctrl_busy),
       .init_done(init_done),
       .rx_stat_evt(rx_stat_evt),
-      .ibm_stat_evt(ibm_stat_evt),
+      .ibm_stats_event(ibm_stats_event),
       .tx_stat_evt(tx_stat_evt),
       .global_stat_evt(global_stat_evt),
       .port_busy_map(port_busy_map)
@@ -365,11 +365,12 @@ module tb_ctrl;
         if (rx_stat_evt[port].oversize) model_count[port][CNT_DROP_OVERSIZE] += 1;
         if (rx_stat_evt[port].code_err) model_count[port][CNT_DROP_CODE] += 1;
       end
-      if (ibm_stat_evt[port].drop_vlan) model_count[port][CNT_DROP_VLAN] += 1;
-      if (ibm_stat_evt[port].drop_admission) model_count[port][CNT_DROP_ADMISSION] += 1;
-      if (ibm_stat_evt[port].drop_cpu_limit) model_count[port][CNT_DROP_CPU_LIMIT] += 1;
-      if (ibm_stat_evt[port].drop_disabled) model_count[port][CNT_DROP_DISABLED] += 1;
-      model_count[port][CNT_DECISION_STOMP] += int'(ibm_stat_evt[port].decision_stomp);
+      if (ibm_stats_event[port].drop_vlan) model_count[port][CNT_DROP_VLAN] += 1;
+      if (ibm_stats_event[port].drop_admission) model_count[port][CNT_DROP_ADMISSION] += 1;
+      if (ibm_stats_event[port].drop_cpu_limit) model_count[port][CNT_DROP_CPU_LIMIT] += 1;
+      if (ibm_stats_event[port].drop_disabled) model_count[port][CNT_DROP_DISABLED] += 1;
+      model_count[port][CNT_DECISION_STOMP] += int'(ibm_stats_event[port].decision_stomp);
+      model_count[port][CNT_SPEED_HOLD] += int'(ibm_stats_event[port].speed_hold);
       if (tx_stat_evt[port].valid) begin
         model_count[port][CNT_TX_FRAMES] += 1;
         model_count[port][CNT_TX_BYTES] += tx_stat_evt[port].len;
@@ -377,6 +378,7 @@ module tb_ctrl;
         else model_count[port][CNT_TX_STORED] += 1;
         if (tx_stat_evt[port].stomped) model_count[port][CNT_TX_STOMPED] += 1;
       end
+      model_count[port][CNT_DROP_STOPPED] += tx_stat_evt[port].discarded;
     end
     if (global_stat_evt.sa_lookup_drop) model_sa_drops++;
     if (global_stat_evt.learn_drop) model_learn_drops++;
@@ -408,8 +410,8 @@ module tb_ctrl;
   task automatic clear_events();
     for (int port = 0; port < NUM_XPORTS; port++) begin
       if (port < NUM_PORTS) rx_stat_evt[port] = '0;
-      ibm_stat_evt[port] = '0;
-      tx_stat_evt[port]  = '0;
+      ibm_stats_event[port] = '0;
+      tx_stat_evt[port] = '0;
     end
     global_stat_evt = '0;
   endtask
@@ -429,11 +431,14 @@ module tb_ctrl;
             rx_stat_evt[port].oversize = rnd() % 4 != 0;
             rx_stat_evt[port].code_err = rnd() % 4 != 0;
           end
-          ibm_stat_evt[port] = $bits(tg_ibm_evt_t)'(rnd() | rnd());
+          ibm_stats_event[port] = $bits(tg_ibm_evt_t)'(rnd() | rnd());
           tx_stat_evt[port].valid = 1'b1;
           tx_stat_evt[port].len = LEN_W'(rnd());
           tx_stat_evt[port].cut = rnd() % 2 == 0;
           tx_stat_evt[port].stomped = rnd() % 3 == 0;
+          // Mostly single discards, now and then a whole egress FIFO
+          tx_stat_evt[port].discarded = DISCARD_W'((rnd() % 64 == 0) ? rnd_range(2, 200) :
+                                                   rnd() % 2);
         end
         global_stat_evt = 4'(rnd());
       end else if (wide_traffic_on) begin
@@ -446,10 +451,22 @@ module tb_ctrl;
             oversize: 1'b1,
             code_err: 1'b1
         };
-        ibm_stat_evt[0] = '1;
-        ibm_stat_evt[CPU_PORT] = '1;
-        tx_stat_evt[0] = '{valid: 1'b1, len: LEN_W'(16383), cut: 1'b1, stomped: 1'b1};
-        tx_stat_evt[CPU_PORT] = '{valid: 1'b1, len: LEN_W'(16383), cut: 1'b0, stomped: 1'b1};
+        ibm_stats_event[0] = '1;
+        ibm_stats_event[CPU_PORT] = '1;
+        tx_stat_evt[0] = '{
+            valid: 1'b1,
+            len: LEN_W'(16383),
+            cut: 1'b1,
+            stomped: 1'b1,
+            discarded: DISCARD_W'(1)
+        };
+        tx_stat_evt[CPU_PORT] = '{
+            valid: 1'b1,
+            len: LEN_W'(16383),
+            cut: 1'b0,
+            stomped: 1'b1,
+            discarded: DISCARD_W'(1)
+        };
       end
     end
   end

@@ -30,6 +30,8 @@ module tb_editor;
   logic editor_launch_ok;
   logic editor_lane8_ok;
   logic [WORD_CNT_W-1:0] editor_prefill_words;
+  // The /S/ is taken before any end, so no word is offered
+  logic payload_offer;
   /* verilator lint_on UNUSEDSIGNAL */
   // One /S/ a frame, as the framer would take it, keeps the departure queue in step
   logic start_taken;
@@ -39,7 +41,7 @@ module tb_editor;
       .rst_n(rst_n),
       .editor_flush(1'b0),
       .tx_history('0),
-      .device_id(8'h00),
+      .start_gap(1'b0),
       .start_waiting(1'b0),
       .start_taken(start_taken),
       .start_lane8(1'b0),
@@ -55,6 +57,7 @@ module tb_editor;
       .desc_ready(desc_ready),
       .payload_valid(payload_valid),
       .payload(payload),
+      .payload_offer(payload_offer),
       .payload_ready(payload_ready),
       .editor_idle(editor_idle),
       .editor_in_body(editor_in_body),

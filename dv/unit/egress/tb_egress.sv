@@ -29,6 +29,10 @@ module tb_egress;
   logic pcs_tx_strobe;
   tg_xgmii_t pcs_tx_word;
   tg_tx_evt_t tx_stat_evt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic speed_hold_valid;
+  logic [PORT_W-1:0] speed_hold_port;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   tg_egress #(
       .PORT(0)
@@ -40,12 +44,15 @@ module tb_egress;
       .global_cfg(global_cfg),
       .time_now(time_now),
       .arb_egress_launch(arb_egress_launch),
+      .arb_egress_stale(1'b0),
       .xbar_egress_beat(xbar_egress_beat),
       .egress_room(egress_room),
       .egress_idle(egress_idle),
       .pcs_tx_strobe(pcs_tx_strobe),
       .pcs_tx_word(pcs_tx_word),
-      .tx_stat_evt(tx_stat_evt)
+      .tx_stat_evt(tx_stat_evt),
+      .speed_hold_valid(speed_hold_valid),
+      .speed_hold_port(speed_hold_port)
   );
 
   task automatic check(input bit condition, input string message);
@@ -128,7 +135,18 @@ module tb_egress;
   expect_t expect_queue[$];
   byte unsigned expect_bytes[$];
   tg_tx_evt_t stat_queue[$];
+  // Events the frames seen so far call for, with the cycle of their /T/. The
+  // framer counts a frame once the strobe has taken its /T/, a cycle later.
+  tg_tx_evt_t stat_due[$];
+  int stat_due_cycle[$];
   int ignore_before;
+  // A stop in cycle stop_cycle counts the copy queued from victim_from: whole
+  // when its /T/ was taken by then, stomped with no bytes when only its /S/
+  // was, and not at all when neither was
+  int stop_cycle;
+  int victim_from;
+  int victim_length;
+  bit victim_cut;
 
   initial begin
     clk = 1'b0;
@@ -671,21 +689,41 @@ module tb_egress;
             "/S/ taken in cycle %0d, expected %0d", frame_start_cycle, entry.start_cycle));
       check(frame_start_lane == 8, "cut frame did not start in lane 8");
     end
-    if (stat_queue.size() == 0) begin
-      check(1'b0, "no transmit statistics event");
-    end else begin
-      stat = stat_queue.pop_front();
-      check(
-          stat.len == LEN_W'(entry.length + 4) && stat.stomped == entry.err &&
-            stat.cut == entry.cut,
-          "transmit statistics event differs");
-    end
+    stat = '0;
+    stat.valid = 1'b1;
+    stat.len = LEN_W'(entry.length + 4);
+    stat.stomped = entry.err;
+    stat.cut = entry.cut;
+    stat_due.push_back(stat);
+    stat_due_cycle.push_back(cycle);
     frames_checked++;
   endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (tx_stat_evt.valid) stat_queue.push_back(tx_stat_evt);
+      while (stat_due.size() != 0 && stat_queue.size() != 0) begin
+        tg_tx_evt_t got;
+        tg_tx_evt_t want;
+        got  = stat_queue.pop_front();
+        want = stat_due.pop_front();
+        void'(stat_due_cycle.pop_front());
+        check(got.len == want.len && got.stomped == want.stomped && got.cut == want.cut,
+              $sformatf(
+              "transmit statistics event of %0d bytes, stomped %0d, cut %0d, expected %0d, %0d, %0d",
+              got.len,
+              got.stomped,
+              got.cut,
+              want.len,
+              want.stomped,
+              want.cut
+              ));
+      end
+      if (stat_due.size() != 0 && cycle > stat_due_cycle[0] + 2) begin
+        check(1'b0, "no transmit statistics event");
+        void'(stat_due.pop_front());
+        void'(stat_due_cycle.pop_front());
+      end
       fifo_filled = (u_dut.u_fifo.occupancy_q >= FILLED_WORDS);
       if (u_dut.u_framer.abort_now) underrun_seen = 1'b1;
       if (pcs_tx_word.ctrl[0] && pcs_tx_word.data[7:0] == XGMII_START) begin
@@ -761,6 +799,21 @@ module tb_egress;
           end
         end
         word_count++;
+      end
+      if (cycle == stop_cycle) begin
+        tg_tx_evt_t stat;
+        stat = '0;
+        stat.valid = 1'b1;
+        stat.cut = victim_cut;
+        if (in_frame) begin
+          stat.stomped = 1'b1;
+        end else begin
+          stat.len = LEN_W'(victim_length + 4);
+        end
+        if (in_frame || frame_start_cycle >= victim_from) begin
+          stat_due.push_back(stat);
+          stat_due_cycle.push_back(cycle);
+        end
       end
       if (u_dut.departure_valid) begin
         if (stamp_queue.size() == 0) begin
@@ -871,6 +924,7 @@ module tb_egress;
   task automatic run_reset(input int kind, input bit first_cycle);
     tg_xout_t beats[$];
     byte unsigned frame_bytes[$];
+    byte unsigned out_bytes[$];
     tg_hdr_t header;
     int cut_point;
     int remaining;
@@ -881,6 +935,10 @@ module tb_egress;
     frame_beats(frame_bytes, header, 1'b0, 1'b0, 1'b0, 1, cycle, beats);
     cut_point = $urandom_range(2, beats.size() - 2);
     ignore_before = 32'h7FFF_FFFF;
+    victim_from = cycle;
+    edit_frame(frame_bytes, 1'b0, trailer_mode, header, 1, out_bytes);
+    victim_length = out_bytes.size();
+    victim_cut = 1'b0;
     for (int index = 0; index < beats.size(); index++) paced_queue.push_back(beats[index]);
 
     // Let the frame start on the wire, then stop it part way
@@ -889,6 +947,7 @@ module tb_egress;
     if (kind == 0) ctl.soft_reset <= 1'b1;
     else if (kind == 1) ctl.enable <= 1'b0;
     else rst_n <= 1'b0;
+    if (kind != 2) stop_cycle = cycle + 1;
     remaining = paced_queue.size() / 2;
     if (kind == 2) repeat (remaining) @(posedge clk);
     else while (paced_queue.size() > remaining) @(posedge clk);
@@ -907,7 +966,13 @@ module tb_egress;
     ignore_before = cycle + 1;
     expect_queue = {};
     expect_bytes = {};
-    stat_queue = {};
+    // The event of the stopped copy may come in this very cycle, so the
+    // queues are kept over a stop and cleared only after a block reset
+    if (kind == 2) begin
+      stat_queue = {};
+      stat_due = {};
+      stat_due_cycle = {};
+    end
 
     if (first_cycle) begin
       // A short frame whose header comes in the first cycle after the release
@@ -940,17 +1005,20 @@ module tb_egress;
     int hold;
     trailer_mode = TRAILER_OFF;
     ignore_before = 32'h7FFF_FFFF;
+    victim_from = cycle;
     sof = next_rx_valid(cycle + 2);
     send_cut(sof, $urandom_range(300, 1518), $urandom_range(0, 1), $urandom_range(0, 1), 1'b0);
+    victim_length = expect_queue[0].length;
+    victim_cut = 1'b1;
     hold = $urandom_range(20, 60);
     while (cycle < sof + hold) @(posedge clk);
     ctl.soft_reset <= 1'b1;
+    stop_cycle = cycle + 1;
     repeat ($urandom_range(3, 20)) @(posedge clk);
     ctl.soft_reset <= 1'b0;
     ignore_before = cycle + 1;
     expect_queue = {};
     expect_bytes = {};
-    stat_queue = {};
     while (timed_queue.size() != 0) @(posedge clk);
     repeat (BEAT_DELAY + 2) @(posedge clk);
     for (int frame = 0; frame < 3; frame++) begin
@@ -972,6 +1040,8 @@ module tb_egress;
     expect_queue = {};
     expect_bytes = {};
     stat_queue = {};
+    stat_due = {};
+    stat_due_cycle = {};
     failed_before = failed;
     checked_before = ptp_checked;
     underrun_before = underrun_seen;
@@ -1051,6 +1121,10 @@ module tb_egress;
     global_cfg = '0;
     global_cfg.device_id = 8'($urandom());
     ignore_before = 0;
+    stop_cycle = -1;
+    victim_from = 0;
+    victim_length = 0;
+    victim_cut = 1'b0;
     dic_exact = 1'b0;
     model_deficit = 0;
     word_count = 0;

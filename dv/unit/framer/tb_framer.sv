@@ -30,6 +30,12 @@ module tb_framer;
   tg_xgmii_t pcs_tx_word;
   tg_tx_evt_t tx_stat_evt;
   logic framer_idle;
+  // The speed-change hold is run at the top level, where the egress speed moves
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic hold_full;
+  logic speed_hold_valid;
+  logic [PORT_W-1:0] speed_hold_port;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   tg_framer u_dut (
       .clk(clk),
@@ -42,9 +48,14 @@ module tb_framer;
       .desc_ready(desc_ready),
       .payload_valid(payload_valid),
       .payload(payload),
+      .payload_offer(1'b0),
       .payload_ready(payload_ready),
       .stored_ready(stored_ready),
       .stored_lane8_ready(stored_ready),
+      .speed_fast_recent(1'b0),
+      .hold_full(hold_full),
+      .speed_hold_valid(speed_hold_valid),
+      .speed_hold_port(speed_hold_port),
       .pcs_tx_strobe(pcs_tx_strobe),
       .pcs_tx_word(pcs_tx_word),
       .tx_stat_evt(tx_stat_evt),

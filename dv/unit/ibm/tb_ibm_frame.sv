@@ -11,6 +11,8 @@ class tb_ibm_frame;
   logic [tg_pkg::NUM_XPORTS-1:0] early_map;
   logic [tg_pkg::NUM_XPORTS-1:0] final_map;
   bit has_early;
+  // Received inside the no-fast-path window after a speed rise
+  bit rise_hold;
   bit drop;
   bit mc_class;
   tg_pkg::tg_fwd_t early_fwd;

@@ -24,6 +24,9 @@ module tb_ibm_port #(
   logic rx_beat_valid;
   tg_beat_t rx_beat;
   logic [CYCLE_W-1:0] rx_sof_cycle;
+  logic [CYCLE_W-1:0] cycle_now;
+  logic [NUM_XPORTS-1:0] egress_speed_hold;
+  logic [PORT_W-1:0] egress_speed_hold_port[NUM_XPORTS];
   tg_fwd_t fwd;
   tg_fast_req_t ibm_arb_fast_req;
   tg_arb_req_t ibm_arb_req;
@@ -34,7 +37,7 @@ module tb_ibm_port #(
   logic [NUM_XPORTS-1:0] egress_room_map;
   logic [PAGE_CNT_W-1:0] free_pages;
   logic init_done;
-  tg_ibm_evt_t ibm_stat_evt;
+  tg_ibm_evt_t ibm_stats_event;
   logic [NUM_XPORTS-1:0] ibm_busy_map;
 
   tg_ibm #(
@@ -50,6 +53,7 @@ module tb_ibm_port #(
       .rx_beat_valid(rx_beat_valid),
       .rx_beat(rx_beat),
       .rx_sof_cycle(rx_sof_cycle),
+      .cycle_now(cycle_now),
       .fwd(fwd),
       .ibm_arb_fast_req(ibm_arb_fast_req),
       .ibm_arb_req(ibm_arb_req),
@@ -60,7 +64,9 @@ module tb_ibm_port #(
       .egress_room_map(egress_room_map),
       .free_pages(free_pages),
       .init_done(init_done),
-      .ibm_stat_evt(ibm_stat_evt),
+      .ibm_stats_event(ibm_stats_event),
+      .egress_speed_hold(egress_speed_hold),
+      .egress_speed_hold_port(egress_speed_hold_port),
       .ibm_busy_map(ibm_busy_map)
   );
 
@@ -103,12 +109,25 @@ module tb_ibm_port #(
 
   // Traffic settings of the running phase
   int cycle;
+  // The header of each frame is sent in the cycle of its SOF
+  int sof_offset;
+  assign cycle_now = CYCLE_W'(cycle + sof_offset);
+  // Fast path off for this many cycles from the first 25G SOF after a 10G one
+  localparam int RISE_HOLD = 4096;
+  bit last_speed25;
+  bit rise_seen;
+  int rise_cycle;
+  // Holds of fast-path copies reported by the egresses, and those for this port
+  int count_speed_hold;
+  int expect_speed_hold;
   bit pace_line_rate;
   bit late_result;
   int percent_room;
   int percent_grant;
   int percent_fast_keep;
   bit fast_refuse;
+  // The port's own speed bit as the last clock edge took it
+  bit own_fast_seen;
   logic [NUM_XPORTS-1:0] paused_map;
   bit cpu_limit_phase;
   int cpu_queue_pages;
@@ -424,7 +443,7 @@ module tb_ibm_port #(
     frame.drop = drop;
     frame.final_fwd = '0;
     frame.final_fwd.valid = 1'b1;
-    frame.final_fwd.final_dec = 1'b1;
+    frame.final_fwd.final_decision = 1'b1;
     frame.final_fwd.drop = drop;
     frame.final_fwd.mc_class = mc_class;
     frame.final_fwd.port_map = final_map;
@@ -480,6 +499,8 @@ module tb_ibm_port #(
     end
   endtask
 
+  always @(posedge clk) own_fast_seen <= egress_fast_map[DUT_PORT];
+
   // Stimulus and checks, one pass a cycle: drive at the falling edge, let the
   // design settle, then sample
   always @(negedge clk) begin
@@ -495,6 +516,16 @@ module tb_ibm_port #(
     tg_beat_t beat;
     arb_ibm_grant = grant_next;
     grant_next = '0;
+
+    // Holds reported by the egresses while traffic runs, to this port or others
+    for (int egress = 0; egress < NUM_XPORTS; egress++) begin
+      egress_speed_hold[egress] = (tx_frame != null) && chance(3);
+      egress_speed_hold_port[egress] = chance(40) ? PORT_W'(DUT_PORT) : PORT_W'(rnd_range(
+          0, NUM_XPORTS - 1));
+      if (egress_speed_hold[egress] && (egress_speed_hold_port[egress] == PORT_W'(DUT_PORT))) begin
+        expect_speed_hold++;
+      end
+    end
 
     // Port reset and egress enables
     // Frames decided before the port reset lose every copy not yet granted
@@ -521,7 +552,7 @@ module tb_ibm_port #(
       end else if (cycle == fwd_final_cycle) begin
         fwd = decision_frame.final_fwd;
       end
-      if (fwd.valid && fwd.final_dec) begin
+      if (fwd.valid && fwd.final_decision) begin
         final_pending = 1'b0;
         decision_frame.final_cycle = cycle;
         model_decide(decision_frame);
@@ -606,11 +637,18 @@ module tb_ibm_port #(
     tx_frame.mtu = int'(cfg.mtu);
     tx_frame.has_early = !cfg.speed && !CPU_INSTANCE;
     if (tx_frame.has_early) begin
-      tx_frame.early_fwd.final_dec = 1'b0;
-      tx_frame.early_fwd.port_map  = tx_frame.early_map;
+      tx_frame.early_fwd.final_decision = 1'b0;
+      tx_frame.early_fwd.port_map = tx_frame.early_map;
     end
     tx_frame.header_cycle = cycle;
     tx_frame.sof_cycle = CYCLE_W'(rnd());
+    sof_offset = int'(tx_frame.sof_cycle) - cycle;
+    if (tx_frame.speed25 && !last_speed25) begin
+      rise_seen  = 1'b1;
+      rise_cycle = cycle;
+    end
+    last_speed25 = tx_frame.speed25;
+    tx_frame.rise_hold = rise_seen && (cycle - rise_cycle < RISE_HOLD);
     // The CPU port sends only once the exact pages are free, so its frames
     // must always be admitted
     tx_frame.admitted = CPU_INSTANCE ? 1'b1 : init_done && !in_reset &&
@@ -653,11 +691,12 @@ module tb_ibm_port #(
     int used_rate;
 
     // Events
-    count_drop_vlan += int'(ibm_stat_evt.drop_vlan);
-    count_drop_admission += int'(ibm_stat_evt.drop_admission);
-    count_drop_cpu_limit += int'(ibm_stat_evt.drop_cpu_limit);
-    count_drop_disabled += int'(ibm_stat_evt.drop_disabled);
-    count_decision_stomp += int'(ibm_stat_evt.decision_stomp);
+    count_drop_vlan += int'(ibm_stats_event.drop_vlan);
+    count_drop_admission += int'(ibm_stats_event.drop_admission);
+    count_drop_cpu_limit += int'(ibm_stats_event.drop_cpu_limit);
+    count_drop_disabled += int'(ibm_stats_event.drop_disabled);
+    count_decision_stomp += int'(ibm_stats_event.decision_stomp);
+    count_speed_hold += int'(ibm_stats_event.speed_hold);
     check(free_pages <= PAGE_CNT_W'(PAGES), "free count above the page count");
 
     // Fast-path request only on the first result, within its allowed map
@@ -675,6 +714,10 @@ module tb_ibm_port #(
       check(!in_reset, "fast request in reset");
       check(decision_frame != null && decision_frame.cut_through,
             "fast request from a store-and-forward ingress");
+      check(decision_frame != null && !decision_frame.rise_hold,
+            "fast request within 4,096 cycles of a receive speed rise");
+      check(decision_frame != null && own_fast_seen == decision_frame.speed25,
+            "fast request while the port's speed of the cycle before differs from the frame's");
     end
 
     // Crossbar input
@@ -783,6 +826,7 @@ module tb_ibm_port #(
           grant_next.valid = 1'b1;
           grant_next.stream = STREAM_W'(free_stream);
           grant_next.mc = choice < 0;
+          grant_next.rate_fast = (rate == 10);
           grant_next.port_map = subset;
           stream_busy[free_stream] = 1'b1;
           stream_bypass[free_stream] = 1'b0;
@@ -840,6 +884,8 @@ module tb_ibm_port #(
     for (int port = 0; port < NUM_XPORTS; port++) begin
       egress_fast_map[port] = (port != CPU_PORT) && chance(50);
     end
+    // The port's own bit is its committed speed, as in the switch
+    if (!CPU_INSTANCE) egress_fast_map[DUT_PORT] = speed25;
   endtask
 
   // End-of-phase model checks: every copy that must arrive did, event counts
@@ -926,6 +972,8 @@ module tb_ibm_port #(
         ));
     check(count_decision_stomp - base_stomp == expect_stomp, $sformatf(
           "decision_stomp %0d, expected %0d", count_decision_stomp - base_stomp, expect_stomp));
+    check(count_speed_hold == expect_speed_hold, $sformatf(
+          "speed holds %0d, expected %0d", count_speed_hold, expect_speed_hold));
     check(free_pages == PAGE_CNT_W'(PAGES), $sformatf(
           "free pages %0d after the phase, expected %0d", free_pages, PAGES));
     check(ibm_busy_map == '0, $sformatf("busy map %h with every queue empty", ibm_busy_map));
@@ -1245,6 +1293,16 @@ module tb_ibm_port #(
     rx_beat_valid = 1'b0;
     rx_beat = '0;
     rx_sof_cycle = '0;
+    sof_offset = 0;
+    last_speed25 = 1'b1;
+    rise_seen = 1'b0;
+    rise_cycle = 0;
+    count_speed_hold = 0;
+    expect_speed_hold = 0;
+    egress_speed_hold = '0;
+    for (int egress = 0; egress < NUM_XPORTS; egress++) begin
+      egress_speed_hold_port[egress] = '0;
+    end
     fwd = '0;
     arb_ibm_grant = '0;
     arb_ibm_chain = '0;

@@ -167,7 +167,7 @@ module tb_lookup;
   endfunction
 
   // Forwarding as the specification orders it
-  function automatic tg_fwd_t model_fwd(int unsigned port, frame_t frame, bit final_dec);
+  function automatic tg_fwd_t model_fwd(int unsigned port, frame_t frame, bit final_decision);
     tg_fwd_t fwd;
     logic [11:0] vid;
     logic [NUM_XPORTS-1:0] member;
@@ -201,7 +201,7 @@ module tb_lookup;
 
     fwd = '0;
     fwd.valid = 1'b1;
-    fwd.final_dec = final_dec;
+    fwd.final_decision = final_decision;
     fwd.mc_class = is_group;
     fwd.untag_map = vlan_untag[vid];
     fwd.vid = vid;
@@ -225,7 +225,7 @@ module tb_lookup;
     end else begin
       any = 0;
       alias_map = '0;
-      if (is_ipmc && !final_dec) begin
+      if (is_ipmc && !final_decision) begin
         alias_map = mc_alias_union(vid, frame.da[22:0], any);
       end else if (is_ipmc && ipv4 && (frame.ip_dst[22:0] == frame.da[22:0]) && mc_model.exists(
               {vid, frame.ip_dst}
@@ -243,15 +243,15 @@ module tb_lookup;
     end
     map &= member;
     map[port] = 1'b0;
-    if (final_dec && igmp && global_cfg.igmp_trap) begin
+    if (final_decision && igmp && global_cfg.igmp_trap) begin
       map = CPU_BIT;
       reason = CPU_REASON_IGMP;
     end
-    if (final_dec && ptp && global_cfg.ptp_mode == PTP_COPY) begin
+    if (final_decision && ptp && global_cfg.ptp_mode == PTP_COPY) begin
       map |= CPU_BIT;
       reason = CPU_REASON_PTP;
     end
-    if (final_dec && ptp && global_cfg.ptp_mode == PTP_REDIRECT) begin
+    if (final_decision && ptp && global_cfg.ptp_mode == PTP_REDIRECT) begin
       map = CPU_BIT;
       reason = CPU_REASON_PTP;
     end
@@ -422,7 +422,7 @@ module tb_lookup;
   endtask
 
   function automatic bit fwd_equal(tg_fwd_t got, tg_fwd_t want);
-    return (got.valid == want.valid) && (got.final_dec == want.final_dec) &&
+    return (got.valid == want.valid) && (got.final_decision == want.final_decision) &&
         (got.drop == want.drop) && (got.mc_class == want.mc_class) &&
         (got.port_map == want.port_map) && (got.untag_map == want.untag_map) &&
         (got.cpu_reason == want.cpu_reason) && (got.vid == want.vid);
@@ -431,7 +431,7 @@ module tb_lookup;
   function automatic string fwd_text(tg_fwd_t fwd);
     return $sformatf(
         "final %0d drop %0d mc %0d map %h untag %h reason %0d vid %0d",
-        fwd.final_dec,
+        fwd.final_decision,
         fwd.drop,
         fwd.mc_class,
         fwd.port_map,
@@ -464,7 +464,7 @@ module tb_lookup;
             if (record.w3_known && record.w3_cycle + 2 > final_cycle) begin
               final_cycle = record.w3_cycle + 2;
             end
-            if (!fwd.final_dec) begin
+            if (!fwd.final_decision) begin
               if (port_is_25g(port)) fail($sformatf("port %0d early result at 25G", port));
               if (record.early_seen) fail($sformatf("port %0d second early result", port));
               if (cycle_q != first_cycle) begin
