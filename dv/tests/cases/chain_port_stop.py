@@ -15,9 +15,8 @@ LATE_FRAMES = 3
 
 
 def drop_read(stimulus, cycle=0):
-    address = reg.counter_reg(INGRESS, "drop_disabled")
-    stimulus.read(address, check=False, cycle=cycle)
-    stimulus.read(address + 4, check=False)
+    stimulus.read_counters([INGRESS], ("drop_disabled", "drop_admission"), cycle=cycle)
+    stimulus.read_counters([EGRESS], ("drop_stopped", "tx_stomped"))
 
 
 def build(seed):
@@ -81,16 +80,28 @@ def check(tally, expected, log, matcher, scenario):
                 f"frames sent after the restart: {len(late)} expected, "
                 f"{sum(1 for copy in late if copy.frame_id in sent)} left")
 
-    # Copies still queued at the stop are counted, and those already read into
-    # the discarding egress are not. Which is which does not show at the pins,
-    # so only the upper bound is checked.
-    address = reg.counter_reg(INGRESS, "drop_disabled")
-    reads = [data for _, _, read_address, data, _ in log.reads if read_address == address]
-    tally.check("count", len(reads) == 1, f"{len(reads)} reads of the drop counter")
-    if len(reads) != 1:
-        return
-    dropped = reads[0]
-    print(f"copies queued before the restart {len(early)}, left before the stop {left}, "
-          f"dropped and counted {dropped}")
-    tally.check("count", dropped <= len(early) - left,
-                f"{dropped} copies counted as dropped, only {len(early) - left} did not leave")
+    # Copies still queued at the stop count at the ingress, and those already
+    # granted, chained or in the egress count at the egress. Which is which
+    # does not show at the pins, so the sum is checked, over every copy.
+    values = {}
+    for name, port in (("drop_disabled", INGRESS), ("drop_admission", INGRESS),
+                       ("drop_stopped", EGRESS), ("tx_stomped", EGRESS)):
+        address = reg.counter_reg(port, name)
+        reads = [data for _, _, read_address, data, _ in log.reads if read_address == address]
+        tally.check("count", len(reads) == 1, f"{len(reads)} reads of {name}")
+        if len(reads) != 1:
+            return
+        values[name] = reads[0]
+    frames = [frame for frame in log.tx if frame.port == EGRESS]
+    cut = sum(1 for frame in frames if frame.error or frame.broken)
+    whole = len(frames) - cut
+    copies = sum(1 for copy in expected.copies if copy.egress == EGRESS)
+    copies -= values["drop_admission"]
+    dropped = values["drop_disabled"] + values["drop_stopped"]
+    print(f"copies {copies}, queued before the restart {len(early)}, left before the stop "
+          f"{left}, cut {cut}, dropped at the queue {values['drop_disabled']}, discarded at "
+          f"the egress {values['drop_stopped']}")
+    tally.check("count", dropped == copies - whole - cut,
+                f"{dropped} copies counted as dropped, {copies - whole - cut} did not leave")
+    tally.check("count", values["tx_stomped"] == cut,
+                f"tx_stomped {values['tx_stomped']}, {cut} frames cut by the stop")

@@ -52,3 +52,19 @@ def source(port, index=0):
 def unicast_entries(stimulus, ports, vid=1):
     for port in ports:
         stimulus.uc_insert(vid, packets.mac_bytes(station(port)), port)
+
+
+def cpu_waits(tally, log, scenario, arrivals):
+    """Cycles from each listed CPU frame's end at its ingress to its header beat on m_axis,
+    sorted, as (wait, frame, ingress). A frame that never arrived fails a check."""
+    waits = []
+    for ident in scenario["notes"]["cpu_frames"]:
+        end = log.rx_end.get(ident)
+        first = arrivals.get(ident)
+        if end is None or first is None:
+            tally.check("cpu-wait", False, f"CPU frame {ident} never reached the CPU")
+            continue
+        waits.append((first - end, ident, log.rx[ident][0]))
+    if not waits:
+        tally.check("cpu-wait", False, "no CPU copy was delivered")
+    return sorted(waits)

@@ -52,7 +52,9 @@ def build_change(seed, name, small, delay):
     # Egress 5 goes to 25G while its stream reads the short copies
     change = free_cycle + delay
     stimulus.write(reg.port_reg(CHAINED, reg.PORT_CFG), SPEED_25G | (1 << 1), cycle=change - 10)
-    stimulus.change_speed(CHAINED, SPEED_25G, change)
+    # The transmit model changes pattern no sooner than seven cycles after the COMMIT's
+    # write cycle, which comes a few cycles after the PORT_CFG write
+    stimulus.change_speed(CHAINED, SPEED_25G, change + 6)
     stimulus.commit()
 
     # 65-byte frames at 10G fill the bypass of ingress 0 during the reads

@@ -5,6 +5,8 @@ from model import timebase as tb
 PREFILL_WORDS = 224
 # A stream may read further copies of its queue without a grant while it has read fewer words
 CHAIN_WORDS = 64
+# A grant held behind the copy ahead at its egress waits for at most this many of its words
+HELD_WORDS = 4
 WORD_BYTES = 16
 
 
@@ -14,13 +16,14 @@ SLOWEST_READ = 0.1052
 
 
 def grant_release(max_frame, speeds):
-    """Longest time from a grant to the release of its stream: 63 words of further copies of its
-    queue and the longest frame, read at the slowest guaranteed rate, or sent by the slowest
-    egress after its prefill if that takes longer."""
+    """Longest time from a grant to the release of its stream: the last words of the copy ahead
+    of a held grant, 63 words of further copies of its queue and the longest frame, sent at the
+    slowest guaranteed rate, or sent by the slowest egress after its prefill if that takes
+    longer."""
     slowest = min(speeds.values())
     chained = CHAIN_WORDS * WORD_BYTES
     sent = int((chained + max_frame + 20) / tb.bytes_per_cycle(slowest)) + 2 + PREFILL_WORDS
-    read = round((CHAIN_WORDS - 1 + (max_frame + 31) // WORD_BYTES) / SLOWEST_READ)
+    read = round((HELD_WORDS + CHAIN_WORDS - 1 + (max_frame + 31) // WORD_BYTES) / SLOWEST_READ)
     return max(sent, read)
 
 

@@ -27,11 +27,11 @@ JITTER = 12
 # Ingress 0's pattern: destination and size
 PATTERN = ((TARGET, 256), (BUSY, 64), (IDLE, 64), (BUSY, 64), (TARGET, 64), (BUSY, 64),
            (SLOW, 1024), (BUSY, 64), (IDLE, 64))
-# The specification's bound in cycles. X is its figure for 1,518-byte frames, read at the
-# slowest guaranteed rate behind the words a stream may read for further copies of its
-# queue, longer than any stream here.
+# The specification's bound in cycles. X is its figure for 1,518-byte frames, sent at the
+# slowest guaranteed rate behind the last words of a held grant's copy ahead and the words a
+# stream may read for further copies of its queue, longer than any stream here.
 ROUND_WAIT = 128
-GRANT_RELEASE = 1511
+GRANT_RELEASE = 1549
 
 
 def spec_bound(num_ports):

@@ -1,4 +1,6 @@
-"""25G permutation traffic on all 32 ports at full load, 64 to 1,518 bytes: no loss."""
+"""25G permutation traffic on every port at full load, 64 to 1,518 bytes: no loss.
+
+CI runs it on the 8-port build, and make test-long on the 32-port build."""
 
 from common import configure, new_case, source, station, unicast_entries
 from model import packets
@@ -6,7 +8,7 @@ from model import packets
 FRAMES_PER_PORT = 30
 
 
-def build(seed, ports=32):
+def build(seed, ports=8):
     stimulus, rng = new_case("permutation_full", ports, seed)
     configure(stimulus)
     ports = list(range(ports))
@@ -25,3 +27,7 @@ def build(seed, ports=32):
             stimulus.frame(ingress, 20, data)
             tag += 1
     return stimulus
+
+
+def build_long(seed):
+    return build(seed, ports=32)

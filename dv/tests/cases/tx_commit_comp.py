@@ -62,7 +62,6 @@ def check(tally, expected, log, matcher, scenario):
     6 cycles after its COMMIT's write cycle, the last that does not apply and the first that
     does."""
     trial_write = dict(enumerate(commit_writes(tally, log)[SETUP_COMMITS:]))
-    names = {egress: name for _, egress, name, _, _ in PATHS}
     seen = {}
     for frame in log.tx:
         parsed = eth.Parsed(frame.data)

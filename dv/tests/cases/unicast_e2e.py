@@ -1,4 +1,6 @@
-"""Unicast end to end on the 32-port build: idle egress, both speeds, both lanes, all sizes."""
+"""Unicast end to end to an idle egress at both speeds, in both lanes and at every size.
+
+CI runs it on the 8-port build, and make test-long on the 32-port build."""
 
 from common import (COUNTERS, SPEED_10G, SPEED_25G, configure, frame_cycles, new_case, source,
                     station)
@@ -7,7 +9,7 @@ from model import packets
 SIZES = (64, 65, 127, 128, 256, 511, 1024, 1518, 9216)
 
 
-def build(seed, ports=32):
+def build(seed, ports=8):
     half = ports // 2
     pairs = ((0, 1, SPEED_25G), (half, half + 1, SPEED_10G))
     speeds = {port: SPEED_10G for port in range(half, ports)}
@@ -30,3 +32,7 @@ def build(seed, ports=32):
                     cycle += frame_cycles(size, speed) + 60 + rng.randrange(8)
     stimulus.read_counters(range(stimulus.num_ports), COUNTERS, cycle=cycle + 3000)
     return stimulus
+
+
+def build_long(seed):
+    return build(seed, ports=32)

@@ -1,4 +1,6 @@
-"""Uniform random unicast of 64-byte frames at 90% load on 32 ports: at least 99% delivered."""
+"""Uniform random unicast of 64-byte frames at 90% load: at least 99% delivered.
+
+CI runs it on the 8-port build, and make test-long on the 32-port build."""
 
 from common import configure, new_case, source, station, unicast_entries
 from model import packets
@@ -8,7 +10,7 @@ FRAMES_PER_PORT = 150
 MEAN_SPACING = 84 / (16 * 20 / 33) / 0.9
 
 
-def build(seed, ports=32):
+def build(seed, ports=8):
     stimulus, rng = new_case("uniform_random", ports, seed)
     configure(stimulus)
     ports = list(range(ports))
@@ -26,3 +28,7 @@ def build(seed, ports=32):
             tag += 1
             cycle += rng.uniform(0.0, 2.0 * MEAN_SPACING)
     return stimulus
+
+
+def build_long(seed):
+    return build(seed, ports=32)
