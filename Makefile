@@ -23,10 +23,13 @@ MUTANT_JOBS ?= 4
 COVERAGE_FLAGS := --coverage-line --coverage-user
 COVERAGE_DIR := $(BUILD)/coverage
 
-# Compiler cache for the generated C++, kept inside the build folder
+# Compiler cache for the generated C++, kept inside the build folder. The
+# simulator's makefile includes a precompiled header in every file, which the
+# cache takes only with these sloppiness settings.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
 KNOWN_ISSUES := dv/known_issues.txt
@@ -37,17 +40,20 @@ CHK_LIST := rtl/tg_chk.f
 UNIT_DIRS := $(wildcard dv/unit/*/)
 UNIT_NAMES := $(patsubst dv/unit/%/,%,$(UNIT_DIRS))
 
-# Top-level case driver and its list of cases. Cases written for the 32-port
-# build (a ports argument of 32) are listed last, so that while that build is
-# still compiling the 8-port cases are not held up behind them.
+# Top-level case driver and its list of cases, in the order make starts them:
+# the 32-port cases first, then by the times recorded in dv/tests/case_times.tsv,
+# longest first. Each case is listed with the port count of its build.
 TOP_DRIVER := dv/scripts/run_top.py
-TOP_CASE_LIST := $(PYTHON) -B -c 'import os, re, sys; \
-	sys.path.insert(0, "$(dir $(TOP_DRIVER))"); import run_top; \
-	path = lambda case: os.path.join("dv", "tests", "cases", case + ".py"); \
-	large = lambda case: os.path.exists(path(case)) and bool(re.search(r"def build\(seed, ports=32\)", open(path(case)).read())); \
-	print(" ".join(sorted(run_top.CASES, key=large)))'
+TOP_CASE_LIST := $(PYTHON) -B -c 'import sys; sys.path.insert(0, "$(dir $(TOP_DRIVER))"); \
+	import run_top; print(" ".join(run_top.ordered()))'
+TOP_CASE_SIZES := $(PYTHON) -B -c 'import sys; sys.path.insert(0, "$(dir $(TOP_DRIVER))"); \
+	import run_top; times = run_top.case_times(); \
+	print(" ".join(f"{case}:{run_top.build_size(case, times)}" for case in run_top.ordered()))'
+TOP_LONG_LIST := $(PYTHON) -B -c 'import sys; sys.path.insert(0, "$(dir $(TOP_DRIVER))"); \
+	import run_top; print(" ".join(run_top.long_cases()))'
 
-.PHONY: all lint test elab coverage mutants synth clean test-clean test-summary top-cases
+.PHONY: all lint test elab coverage mutants synth clean test-clean test-summary top-cases \
+	test-long case-times
 all: lint test
 
 include tools/tools.mk
@@ -97,16 +103,20 @@ $(UNIT_RESULTS): $(RESULTS)/unit-%.result: | test-clean
 # and closes with "CASE: N passed, 0 failed", N above zero. A case named in
 # $(KNOWN_ISSUES) still runs and is reported.
 
-TOP_CASES := $(shell $(TOP_CASE_LIST) 2> /dev/null)
+TOP_ENTRIES := $(shell $(TOP_CASE_SIZES) 2> /dev/null)
+TOP_CASES := $(foreach entry,$(TOP_ENTRIES),$(firstword $(subst :, ,$(entry))))
 TOP_RESULTS := $(addprefix $(RESULTS)/top-,$(addsuffix .result,$(TOP_CASES)))
-TOP_SIZES := 32 8
+TOP_SIZES := 32 8 4
 
-# The two builds start ahead of the unit tests, the 32-port one first as it
-# takes longest. A failed build is reported here and counted by each of its
-# cases, which try it again.
+# The builds start ahead of everything else, the 32-port one first as it takes
+# longest. Each case waits for its own build without holding a job, so a job
+# that comes free takes the first case of the list whose build is done. A
+# failed build is reported here and counted by each of its cases, which try it
+# again.
 .PHONY: $(addprefix top-build-,$(TOP_SIZES))
 $(addprefix top-build-,$(TOP_SIZES)): top-build-%:
 	@mkdir -p $(BUILD)/top
+	@rm -f $(BUILD)/top/build-$*.done
 	@if $(PYTHON) -B -c 'import sys; sys.path.insert(0, "$(dir $(TOP_DRIVER))"); import run_top; \
 	     sys.exit(run_top.build($*, "$(CURDIR)/$(BUILD)/dv", False, "$(CURDIR)") is None)' \
 	     > $(BUILD)/top/build-$*.log 2>&1; then \
@@ -114,7 +124,12 @@ $(addprefix top-build-,$(TOP_SIZES)): top-build-%:
 	else \
 	  echo "top: $*-port testbench did not build (log $(BUILD)/top/build-$*.log)"; \
 	  tail -n 20 $(BUILD)/top/build-$*.log; \
-	fi
+	fi; \
+	touch $(BUILD)/top/build-$*.done
+
+$(foreach entry,$(TOP_ENTRIES),$(eval \
+  $(RESULTS)/top-$(firstword $(subst :, ,$(entry))).result: | top-build-$(lastword $(subst :, ,$(entry)))))
+TOP_BUILDS := $(addprefix top-build-,$(filter $(foreach entry,$(TOP_ENTRIES),$(lastword $(subst :, ,$(entry)))),$(TOP_SIZES)))
 
 .PHONY: $(TOP_RESULTS)
 $(TOP_RESULTS): $(RESULTS)/top-%.result: | test-clean
@@ -177,7 +192,9 @@ checker-selftest: top-cases
 test-clean:
 	@rm -rf $(RESULTS)
 
-test: $(addprefix top-build-,$(TOP_SIZES)) $(UNIT_RESULTS) $(SELFTEST_RESULT) top-cases checker-selftest
+# The unit tests come after the top-level cases, so they take the jobs left
+# free while the top-level builds compile
+test: $(TOP_BUILDS) top-cases $(UNIT_RESULTS) $(SELFTEST_RESULT) checker-selftest
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) test-summary
 
 # Known issues name top-level cases only, the first word of a line; a unit
@@ -194,7 +211,7 @@ test-summary:
 	  read -r name status < "$$file"; \
 	  if [ "$$status" = pass ]; then passed=$$((passed + 1)); continue; fi; \
 	  failed=$$((failed + 1)); \
-	  case=$${name#top/}; \
+	  case=$${name#top/}; case=$${case#long/}; \
 	  if [ "$$case" != "$$name" ] && [ -f $(KNOWN_ISSUES) ] \
 	     && grep -Eq "^$$case([[:space:]]|$$)" $(KNOWN_ISSUES); then \
 	    echo "known issue: $$name failed"; \
@@ -205,6 +222,48 @@ test-summary:
 	if [ $$((passed + failed)) -eq 0 ]; then echo "no test ran"; blocking=1; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$blocking -eq 0 ]
+
+# Long forms
+#
+# A case may have a long form (more frames, or the 32-port build) that runs
+# outside CI and before a release. make test-long runs every long form side by
+# side under -j, with the same rules as make test, into its own results folder,
+# and ends with its own summary line. A long form gets LONG_TIMEOUT CPU seconds of
+# simulation.
+
+LONG_RESULTS := $(BUILD)/results-long
+LONG_TIMEOUT ?= 7200
+LONG_CASES := $(shell $(TOP_LONG_LIST) 2> /dev/null)
+
+test-long:
+	@rm -rf $(LONG_RESULTS)
+	@mkdir -p $(BUILD)/top $(LONG_RESULTS)
+	@[ -n "$(LONG_CASES)" ] || { echo "test-long: no case has a long form"; exit 1; }
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) $(addprefix $(LONG_RESULTS)/top-,$(addsuffix .result,$(LONG_CASES)))
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) test-summary RESULTS=$(LONG_RESULTS) UNIT_RESULTS= \
+	  TOP_RESULTS="$(addprefix $(LONG_RESULTS)/top-,$(addsuffix .result,$(LONG_CASES)))"
+
+$(LONG_RESULTS)/top-%.result:
+	@log=$(BUILD)/top/$*-long.log; status=fail; \
+	rm -f $(BUILD)/dv/runs/$*_long/coverage.dat; \
+	if $(PYTHON) -B $(TOP_DRIVER) $* --long --cpu-limit $(LONG_TIMEOUT) --build $(CURDIR)/$(BUILD)/dv > $$log 2>&1 \
+	   && grep -Eq "^$*: [1-9][0-9]* passed, 0 failed$$" $$log; then \
+	  status=pass; \
+	fi; \
+	echo "long/$* $$status" > $@; \
+	echo "long/$*: $$status (log $$log)"; \
+	if [ $$status = fail ]; then tail -n 20 $$log; fi
+
+# Measured times
+#
+# Writes the CPU seconds of each case's last run (case generation, simulation
+# and checker, from the times.txt in its run folder) into
+# dv/tests/case_times.tsv, which sets the order of the cases. A case with no
+# times.txt keeps its row.
+
+case-times:
+	@$(PYTHON) -B -c 'import sys; sys.path.insert(0, "$(dir $(TOP_DRIVER))"); import run_top; \
+	  run_top.write_case_times("$(CURDIR)/$(BUILD)/dv/runs")'
 
 # Coverage
 #

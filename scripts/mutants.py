@@ -7,8 +7,10 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
@@ -19,7 +21,14 @@ HEADER = ("# Deliberate test bugs: each row is applied to a copy of the tree und
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "class", "operator", "test", "waiver"]
 NOT_COVERED = "not covered yet"
 SKIPPED_UNITS = {"common", "chk", "top"}
-RUN_TIMEOUT_S = 900
+# A run is limited in CPU seconds, so that a mutant run at low priority on a busy
+# machine is never cut short, and in wall seconds only as a last resort
+RUN_CPU_S = 900
+RUN_TIMEOUT_S = 4 * RUN_CPU_S
+# CPU and wall seconds of each build and run, by tree, test and step, for the log and
+# the results table
+SECONDS = {}
+CCACHE_SLOPPINESS = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
 
 SKIP_LINE = re.compile(
     r"^\s*($|//|/\*|\*|`|module\b|endmodule|import\b|input\b|output\b|inout\b|parameter\b|"
@@ -187,33 +196,76 @@ def copy_tree(destination):
 
 
 def build_environment():
-    """Compiler cache shared by all copies, since most generated C++ is the same in each."""
+    """Compiler cache shared by the base tree and every mutant. A mutant changes one
+    line, so the C++ files that do not hold it, and the simulator's own runtime
+    files, are found in the cache."""
     environment = dict(os.environ)
     if shutil.which("ccache"):
-        environment.update(OBJCACHE="ccache", CCACHE_DIR=str(WORK / "ccache"), CCACHE_BASEDIR=str(WORK))
+        environment.update(OBJCACHE="ccache", CCACHE_DIR=str(WORK / "ccache"), CCACHE_BASEDIR=str(WORK),
+                           CCACHE_SLOPPINESS=CCACHE_SLOPPINESS)
     return environment
+
+
+def run_timed(command, cwd, out, env=None, timeout=None):
+    """Exit code (None past the wall time-out), CPU seconds and wall seconds of one
+    command, its children included."""
+    started = time.monotonic()
+    process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=env,
+                               start_new_session=True)
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if timeout and time.monotonic() - started > timeout:
+            os.killpg(process.pid, signal.SIGKILL)
+            pid, status, usage = os.wait4(process.pid, 0)
+            timed_out = True
+            break
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    code = None if timed_out else process.returncode
+    return code, usage.ru_utime + usage.ru_stime, time.monotonic() - started
 
 
 def run_unit_test(tree, name):
     """Build and run one unit test in a tree: 'build error', 'timeout', 'pass' or 'fail'."""
     log = tree / f"build/unit/{name}/mutant.log"
     log.parent.mkdir(parents=True, exist_ok=True)
+    # The unit test command of the Makefile without coverage, which would double the
+    # compile time and is not used here
     build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-j", "2",
              "--MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0", "--top-module",
              f"tb_{name}", "-f", f"dv/unit/{name}/sim.f", "-Mdir", f"build/unit/{name}", "-LDFLAGS", "-lz"]
     with log.open("w") as out:
-        if subprocess.run(build, cwd=tree, stdout=out, stderr=subprocess.STDOUT,
-                          env=build_environment()).returncode != 0:
+        code, cpu, wall = run_timed(build, tree, out, env=build_environment())
+        SECONDS[(tree.name, name, "build")] = (cpu, wall)
+        if code != 0:
             return "build error"
-        try:
-            code = subprocess.run([f"build/unit/{name}/Vtb_{name}", "+seed=1"], cwd=tree, stdout=out,
-                                  stderr=subprocess.STDOUT, timeout=RUN_TIMEOUT_S).returncode
-        except subprocess.TimeoutExpired:
+        # The shell sets the limit and then becomes the test, so a run past it ends on SIGXCPU
+        command = ["bash", "-c", f'ulimit -t {RUN_CPU_S} && exec "$0" "$@"',
+                   f"build/unit/{name}/Vtb_{name}", "+seed=1"]
+        code, cpu, wall = run_timed(command, tree, out, timeout=RUN_TIMEOUT_S)
+        SECONDS[(tree.name, name, "run")] = (cpu, wall)
+        if code is None or code in (-signal.SIGXCPU, -signal.SIGKILL):
             return "timeout"
     closing = re.search(rf"^{name}: (\d+) passed, (\d+) failed$", log.read_text(), re.M)
     if code == 0 and closing and int(closing.group(1)) > 0 and closing.group(2) == "0":
         return "pass"
     return "fail"
+
+
+def step_seconds(tree, name):
+    """CPU and wall seconds of one test's build and run in one tree, for the log."""
+    parts = []
+    for step in ("build", "run"):
+        cpu, wall = SECONDS.get((tree, name, step), (0, 0))
+        parts.append(f"{step} {cpu:.0f} CPU s in {wall:.0f} s")
+    return ", ".join(parts)
+
+
+def row_seconds(tree):
+    return sum(cpu for (name, _, _), (cpu, _) in SECONDS.items() if name == tree)
 
 
 def run_mutant(row):
@@ -274,17 +326,37 @@ def run(jobs, only):
         return 0
     base = WORK / "base"
     copy_tree(base)
-    tests = sorted({name for row in active if "outcome" not in row for name in row["test"].split(",")})
+    tests = {name for row in active if "outcome" not in row for name in row["test"].split(",")}
+    # The base run of the test that most rows wait for starts first. Each row starts
+    # once the base runs of its own tests are done, so no worker waits for the
+    # slowest base run, and of the rows that become ready together the longest
+    # starts first, by the seconds of their tests in the base tree.
+    tests = sorted(tests, key=lambda name: (-sum(name in row["test"].split(",") for row in active), name))
+    baseline = {}
+    pending = [row for row in active if "outcome" not in row]
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        baseline = dict(zip(tests, pool.map(lambda name: run_unit_test(base, name), tests)))
-        pending = [row for row in active if "outcome" not in row]
-        for row in pending:
-            broken = [name for name in row["test"].split(",") if baseline[name] != "pass"]
-            if broken:
-                row["outcome"], row["by"] = "baseline fails", ",".join(broken)
-        pending = [row for row in pending if "outcome" not in row]
-        for row, (outcome, by) in zip(pending, pool.map(run_mutant, pending)):
-            row["outcome"], row["by"] = outcome, by
+        futures = {pool.submit(run_unit_test, base, name): ("base", name) for name in tests}
+        while futures:
+            done, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = futures.pop(future)
+                if kind == "base":
+                    baseline[item] = future.result()
+                    print(f"base {item}: {baseline[item]}, {step_seconds('base', item)}", flush=True)
+                else:
+                    item["outcome"], item["by"] = future.result()
+                    print(f"{item['id']}: {item['outcome']} ({item['by']}), "
+                          f"{row_seconds(item['id']):.0f} CPU s", flush=True)
+            ready = [row for row in pending if all(name in baseline for name in row["test"].split(","))]
+            ready.sort(key=lambda row: -sum(SECONDS.get(("base", name, step), (0, 0))[0]
+                                            for name in row["test"].split(",") for step in ("build", "run")))
+            for row in ready:
+                pending.remove(row)
+                broken = [name for name in row["test"].split(",") if baseline[name] != "pass"]
+                if broken:
+                    row["outcome"], row["by"] = "baseline fails", ",".join(broken)
+                else:
+                    futures[pool.submit(run_mutant, row)] = ("mutant", row)
 
     waived = [row for row in active if row["outcome"] == "survived" and row["waiver"] not in ("", "-")]
     counts = {}
@@ -293,7 +365,7 @@ def run(jobs, only):
             if row in waived:
                 row["outcome"] = "survived, waived"
             counts[row["outcome"]] = counts.get(row["outcome"], 0) + 1
-            results.write(f"{row['id']}\t{row['outcome']}\t{row.get('by', '-')}\n")
+            results.write(f"{row['id']}\t{row['outcome']}\t{row.get('by', '-')}\t{row_seconds(row['id']):.0f}\n")
             print(f"{row['id']} {row['file']}:{row['line']} {row['operator']}: {row['outcome']} ({row.get('by', '-')})")
     print("mutants: " + ", ".join(f"{value} {key}" for key, value in sorted(counts.items())))
     failing = sum(counts.get(key, 0) for key in ("survived", "timed out", "baseline fails", "test missing"))

@@ -2,6 +2,7 @@
 """Compares a top-level run with the reference model and decodes its egress with tshark."""
 
 import argparse
+import bisect
 import importlib
 import json
 import os
@@ -28,6 +29,10 @@ DEFICIT_MAX = 7
 MAX_REPORTED = 25
 # Two ways of 1,280 buckets of four entries, and the stash
 UNICAST_PLACES = 2 * 1280 * 4 + 8
+# Destination and source addresses at the head of every frame
+ADDRESS_BYTES = 12
+# Bytes of the shortest capture that tshark decodes to an FCS status: addresses, EtherType, FCS
+SHORTEST_DECODED = 18
 
 
 class Tally:
@@ -58,6 +63,11 @@ def first_difference(expected, seen):
     return min(len(expected), len(seen))
 
 
+# Bytes a cut frame must hold to be paired with a copy by its prefix: the addresses, the
+# EtherType or tag and the first payload bytes, where the test frames carry their number
+CUT_MATCH_BYTES = 24
+
+
 class FrameMatcher:
     """Matches captures on each egress to the model's copies, in order per ingress and class."""
 
@@ -81,11 +91,19 @@ class FrameMatcher:
         return copy.render(timebase, frame.cycle, frame.lane == 8)
 
     def fits(self, copy, frame):
+        # No egress edit touches the addresses, so a copy that can only match exactly is passed
+        # over without rendering it when they differ. Unrendered copies of other ingresses
+        # otherwise made the matcher quadratic in the frames of a port.
+        if (not copy.loose and not copy.cut_ok and len(copy.body) >= ADDRESS_BYTES
+                and frame.data[:ADDRESS_BYTES] != copy.body[:ADDRESS_BYTES]):
+            return False
         expected = self.render(copy, frame)
         if frame.data == expected and frame.error == copy.stomp:
             return True
         end = frame.cycle + len(frame.data) // 4 + 8
-        if (copy.cut_ok and (frame.error or frame.broken)
+        # A frame cut before its first payload bytes carries only the addresses, which every
+        # copy between the same ports shares, so it is not paired with any copy
+        if (copy.cut_ok and (frame.error or frame.broken) and len(frame.data) >= CUT_MATCH_BYTES
                 and self.expected.touches_reset({frame.port, copy.ingress}, frame.cycle, end)):
             # A reset may end the frame anywhere, with or without an FCS
             return expected.startswith(frame.data) or expected.startswith(frame.data[:-4])
@@ -135,7 +153,10 @@ class FrameMatcher:
                     start = self.pointers[(frame.port, key)]
                     self.skipped.extend(copy for copy in queue[start:index] if copy.must)
             if not found:
-                if self.expected.in_reset_window(frame.port, frame.cycle):
+                end = frame.cycle + len(frame.data) // 4 + 8
+                if (self.expected.in_reset_window(frame.port, frame.cycle)
+                        or (frame.error
+                            and self.expected.touches_reset({frame.port}, frame.cycle, end))):
                     self.casualties.append(frame)
                 else:
                     self.unexpected.append(frame)
@@ -289,6 +310,13 @@ def allowed_gaps(end_lane, deficit):
     return (shortest,)
 
 
+def alone(sent_from, sent_to, ingress, egress, first, last):
+    """True when every copy of the ingress with its SOF from first to last went to egress."""
+    def within(cycles):
+        return bisect.bisect_right(cycles, last) - bisect.bisect_left(cycles, first)
+    return within(sent_from.get(ingress, [])) == within(sent_to.get((ingress, egress), []))
+
+
 def check_ready_gaps(tally, expected, log, matcher, scenario):
     """Gaps before copies that must be ready in the egress when the frame ahead ends.
 
@@ -301,12 +329,18 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
     ingress also reads for other egresses may find no free stream.
     """
     tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
-    changed = {command[3] for command in scenario["commands"] if command[0] == "speed"}
+    changed = {command[3] for command in scenario["commands"]
+               if command[0] in ("speed", "speedgap")}
     copies = {id(frame): copy for copy, frame in matcher.matched}
     matcher.ready_checked = []
+    # SOF cycles of the copies of each ingress, in all and per egress, sorted for bisection
+    sent_from = {}
     sent_to = {}
     for copy in expected.copies:
-        sent_to.setdefault(copy.ingress, []).append((copy.sof_cycle, copy.egress))
+        sent_from.setdefault(copy.ingress, []).append(copy.sof_cycle)
+        sent_to.setdefault((copy.ingress, copy.egress), []).append(copy.sof_cycle)
+    for cycles in list(sent_from.values()) + list(sent_to.values()):
+        cycles.sort()
     deficits = {}
     previous = {}
     # Latest cycle by which the transfer of the frame sent last on each egress has ended
@@ -321,7 +355,7 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
         if not frame.broken:
             deficits[frame.port] = max(0, before + 12 - frame.gap)
         copy = copies.get(id(frame))
-        if copy is None or frame.broken or frame.port in changed:
+        if copy is None or frame.broken or frame.port in changed or copy.ingress in changed:
             transferred.pop(frame.port, None)
             continue
         speed = copy.egress_speed
@@ -333,12 +367,11 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
         arrived = log.rx_end.get(copy.frame_id)
         buffered = (copy.fixed_cycle is None and copy.ingress < expected.num_ports
                     and not (copy.loose or copy.cut_ok or frame.error) and arrived is not None)
-        alone = ahead is not None and copy.ingress < expected.num_ports and not any(
-            min(copy.sof_cycle, ahead.cycle) - READY_WINDOW <= sof <= frame.cycle
-            and egress != frame.port for sof, egress in sent_to[copy.ingress])
         ahead_end = transferred.get(frame.port)
         ready = None
-        if buffered and alone and ahead_end is not None:
+        if buffered and ahead is not None and ahead_end is not None and alone(
+                sent_from, sent_to, copy.ingress, frame.port,
+                min(copy.sof_cycle, ahead.cycle) - READY_WINDOW, frame.cycle):
             ready = max(ahead_end, arrived + READY_GRANT) + READY_GRANT + read
         # Bound on this frame's own transfer end, for the frame after it
         own = end_cycle
@@ -537,13 +570,18 @@ COUNTED_ERRORS = {"fcs": "drop_fcs", "runt": "drop_runt", "code": "drop_code",
                   "oversize": "drop_oversize"}
 
 
+def counter_name(offset):
+    """Name of the counter at an offset of a port's block, None for one the model lacks."""
+    return reg.COUNTERS[offset // 8] if offset // 8 < len(reg.COUNTERS) else None
+
+
 def check_counters(tally, expected, log, scenario):
     """Counters read after the traffic: RX counts from the model, TX counts from the wire."""
     reads = [read for read in log.reads if reg.CNT_BASE <= read[2] < reg.CNT_BASE + 0x4000]
     admissions = {}
     for low, high in zip(reads[0::2], reads[1::2]):
         port, offset = divmod(low[2] - reg.CNT_BASE, reg.CNT_STRIDE)
-        if high[2] == low[2] + 4 and reg.COUNTERS[offset // 8] == "drop_admission":
+        if high[2] == low[2] + 4 and counter_name(offset) == "drop_admission":
             admissions[port] = low[3] | (high[3] << 32)
     for low, high in zip(reads[0::2], reads[1::2]):
         issue, _, address, low_value, _ = low
@@ -551,7 +589,7 @@ def check_counters(tally, expected, log, scenario):
             tally.check("counter", False, f"counter read pair broken at {address:04x}")
             continue
         port, offset = divmod(address - reg.CNT_BASE, reg.CNT_STRIDE)
-        name = reg.COUNTERS[offset // 8]
+        name = counter_name(offset)
         value = low_value | (high[3] << 32)
         wanted = None
         if name == "rx_frames" or name in COUNTED_ERRORS.values():
@@ -565,7 +603,13 @@ def check_counters(tally, expected, log, scenario):
                 if name == "rx_frames" or COUNTED_ERRORS.get(error) == name:
                     wanted += 1
         elif name == "decision_stomp":
-            wanted = sum(expected.results.get(ident, {}).get("decision_stomps", 0)
+            stomps = [expected.results.get(ident, {}).get("decision_stomps", 0)
+                      for ident, (rx_port, _, _) in log.rx.items()
+                      if rx_port == port and log.rx_end.get(ident, issue) < issue]
+            # A frame whose stomps the model leaves open is judged by its case
+            wanted = None if None in stomps else sum(stomps)
+        elif name == "speed_hold":
+            wanted = sum(expected.results.get(ident, {}).get("speed_holds", 0)
                          for ident, (rx_port, _, _) in log.rx.items()
                          if rx_port == port and log.rx_end.get(ident, issue) < issue)
         elif name == "drop_cpu_limit":
@@ -597,6 +641,22 @@ def check_counters(tally, expected, log, scenario):
             continue
         tally.check("counter", value == wanted, f"port {port} {name} reads {value}, expected "
                     f"{wanted}")
+
+
+def check_speed_holds(tally, expected, log):
+    """CNT_SPEED_HOLD of each ingress against the fast-path copies the model holds for a speed
+    change."""
+    if not hasattr(expected, "speed_holds"):
+        return
+    reads = [read for read in log.reads if reg.CNT_BASE <= read[2] < reg.CNT_BASE + 0x4000]
+    for low, high in zip(reads[0::2], reads[1::2]):
+        port, offset = divmod(low[2] - reg.CNT_BASE, reg.CNT_STRIDE)
+        if high[2] != low[2] + 4 or reg.COUNTERS[offset // 8] != "speed_hold":
+            continue
+        value = low[3] | (high[3] << 32)
+        wanted = expected.speed_holds.get(port, 0)
+        tally.check("counter", value == wanted, f"port {port} speed_hold reads {value}, "
+                    f"expected {wanted}")
 
 
 def check_sweep(tally, expected, log, matcher, scenario):
@@ -681,6 +741,15 @@ def check_tshark(tally, matcher, folder):
             tally.check("tshark", False, f"short tshark row {row}")
             continue
         fcs_status = row[1]
+        end = frame.cycle + len(frame.data) // 4 + 8
+        if frame.error and matcher.expected.touches_reset({frame.port}, frame.cycle, end):
+            # A frame cut short by its egress's stop ends with /E/ wherever the stop fell, so
+            # its last four bytes are no FCS, as in the zlib check
+            continue
+        if frame.error and len(frame.data) < SHORTEST_DECODED:
+            # A stomped fragment of a frame cut at its ingress has no EtherType for tshark to
+            # take an FCS status from. The zlib check above still checks its inverted FCS.
+            continue
         tally.check("tshark-fcs", fcs_status == ("0" if frame.error else "1"),
                     f"frame {copy.frame_id} on port {frame.port}: eth.fcs.status {fcs_status}")
         if frame.error:
@@ -759,6 +828,7 @@ def main():
     check_learn_fill(tally, expected, log, scenario)
     cpu_delivered = check_cpu(tally, expected, log)
     check_counters(tally, expected, log, scenario)
+    check_speed_holds(tally, expected, log)
     extra = case_checks(scenario["name"])
     if extra is not None:
         extra(tally, expected, log, matcher, scenario)

@@ -45,24 +45,33 @@ def main():
     command += [f"+stimulus={os.path.join(folder, 'stimulus.txt')}",
                 f"+log={os.path.join(folder, 'tb_log.txt')}", f"+seed={args.seed}",
                 f"+max_cycles={max(args.max_cycles, stimulus.notes.get('max_cycles', 0))}"]
+    # A simulator that stops with an error or runs out of time fails the case, whatever the
+    # checker makes of the log it left
+    faults = []
     try:
         with open(os.path.join(folder, "sim.log"), "w") as log:
             result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
                                     timeout=args.timeout)
         if result.returncode != 0:
-            print(f"simulation exited with {result.returncode}, see {folder}/sim.log")
+            faults.append(f"simulation exited with {result.returncode}, see {folder}/sim.log")
     except subprocess.TimeoutExpired:
-        print(f"simulation ran past {args.timeout} s")
+        faults.append(f"simulation ran past {args.timeout} s")
 
     check = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "scripts", "check_top.py"),
                             folder, "--name", args.case], capture_output=True, text=True)
-    print(check.stdout, end="")
     lines = check.stdout.strip().splitlines()
-    if check.returncode != 0 and not (lines and lines[-1].startswith(f"{args.case}: ")):
+    if not (lines and lines[-1].startswith(f"{args.case}: ")):
+        print(check.stdout, end="")
         print(check.stderr[-2000:], end="")
-        print(f"{args.case}: 0 passed, 1 failed")
+        print("\n".join(faults + [f"{args.case}: 0 passed, {1 + len(faults)} failed"]))
         return 1
-    return check.returncode
+    if not faults:
+        print(check.stdout, end="")
+        return check.returncode
+    counts = lines[-1].split(": ", 1)[1].split(", ")
+    lines[-1] = f"{args.case}: {counts[0]}, {int(counts[1].split()[0]) + len(faults)} failed"
+    print("\n".join(lines[:-1] + faults + lines[-1:]))
+    return 1
 
 
 if __name__ == "__main__":

@@ -7,8 +7,11 @@ import hashlib
 import importlib
 import os
 import re
+import resource
+import signal
 import subprocess
 import sys
+import time
 
 sys.dont_write_bytecode = True
 
@@ -43,18 +46,119 @@ CASES += ("fastpath_streams_busy", "idle_egress_edge", "multicast_mixed_speed",
           "learning_rate", "rx_commit_boundary", "cpu_egress_load", "reserved_head_busy",
           "fastpath_collide", "fastpath_meets_queued")
 # PTP at 25G egresses, runts at every strobe phase and transmit settings at departure
-CASES += ("runt_phases_25g", "ptp_sync_lane0_25g", "ptp_stored_udp_25g", "tx_commit_sweep",
-          "tx_commit_comp")
+CASES += ("runt_phases_25g", "runt_rx_phases_25g", "runt_rx_phases_25g_b", "runt_rx_phases_25g_c",
+          "runt_rx_phases_25g_d", "ptp_sync_lane0_25g", "ptp_stored_udp_25g", "tx_commit_sweep",
+          "tx_commit_comp", "tx_settings_short_runt", "tx_settings_speed_change",
+          "tx_settings_runt_sweep")
 # One queue at line rate
 CASES += ("burst_rate",)
-# A port stop under chained reads
-CASES += ("chain_port_stop",)
+# A port stop under chained reads, and at every phase of a handover and a full egress FIFO
+CASES += ("chain_port_stop", "stop_egress_phases")
 # Port speed committed while a stored copy waits for its read
 CASES += ("ingress_speed_up_read", "ingress_speed_up_during_read", "egress_speed_up_chain",
-          "egress_speed_up_read")
+          "egress_speed_up_read", "egress_speed_up_fast")
+# Port speed committed at every cycle of a copy's life, under traffic
+CASES += ("speed_sweep_ingress", "speed_sweep_egress")
+# A jumbo copy whose 10G egress is raised to 25G before its /S/, beside two other
+# streams and a full bypass
+CASES += ("raised_prefill_jumbo",)
 # Sustained load at line rate and the service bound at the pins
 CASES += ("permutation_sustained", "permutation_long_25g", "permutation_10g",
           "permutation_mixed", "uniform_random_sustained", "head_wait_round")
+# Port stops at every phase of a handover, a chained read and a full egress FIFO
+CASES += ("stop_handover", "stop_chain", "stop_fifo_full")
+# Stops of the CPU port while copies to it arrive
+CASES += ("cpu_stop_drops",)
+# Requests that meet on one register or table
+CASES += ("table_status_edge", "device_id_departure", "pps_capture_reads",
+          "forward_ctrl_decisions")
+# Service of copies to the CPU egress while the CPU takes at its stated rate
+CASES += ("cpu_service_bound",)
+# Stops of the CPU port with copies for it queued, granted and in its FIFO
+CASES += ("cpu_egress_stop",)
+# Transmit settings committed across a speed change of the same egress
+CASES += ("tx_settings_speed_sweep",)
+# Copies to the CPU beside loaded line egresses
+CASES += ("cpu_bound_mixed",)
+# Speed committed at either side across the life of jumbo copies
+CASES += ("speed_jumbo_sweep",)
+# Two COMMITs around a fast-path decision
+CASES += ("fast_path_speed_commit",)
+
+
+# Build size and measured seconds of each case, which set the order in which make
+# starts them. A case not yet in the table takes its size from the port count
+# that its source gives new_case() or build(), 8 if it gives none, and
+# DEFAULT_SECONDS, which puts a new case ahead of most short ones.
+TIMES = os.path.join(ROOT, "dv", "tests", "case_times.tsv")
+DEFAULT_SECONDS = 240
+CASE_SIZE = (re.compile(r"new_case\([^,()]+,\s*(\d+)\s*,"), re.compile(r"def build\(seed, ports=(\d+)\b"))
+
+
+def case_times(path=TIMES):
+    """{case: (ports, seconds)} from the table of measured times."""
+    times = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) == 3 and fields[0] != "case" and not line.startswith("#"):
+                    times[fields[0]] = (int(fields[1]), float(fields[2]))
+    return times
+
+
+def build_size(case, times=None):
+    times = case_times() if times is None else times
+    if case in times:
+        return times[case][0]
+    path = os.path.join(ROOT, "dv", "tests", "cases", case + ".py")
+    with open(path) as handle:
+        text = handle.read()
+    for pattern in CASE_SIZE:
+        found = pattern.search(text)
+        if found:
+            return int(found.group(1))
+    return 8
+
+
+def ordered(cases=None):
+    """Cases of the 32-port build first, as they wait for the longest build, then
+    every case by its recorded time, longest first."""
+    times = case_times()
+    cases = CASES if cases is None else cases
+    return sorted(cases, key=lambda case: (build_size(case, times) != 32,
+                                           -times.get(case, (0, DEFAULT_SECONDS))[1]))
+
+
+def write_case_times(runs, path=TIMES):
+    """Rewrite the table from the times.txt that each case's last run left in runs/."""
+    times = case_times(path)
+    for case in CASES:
+        record = os.path.join(runs, case, "times.txt")
+        if not os.path.exists(record):
+            continue
+        with open(record) as handle:
+            fields = dict(line.split() for line in handle if line.strip())
+        seconds = sum(float(value) for step, value in fields.items() if step != "ports")
+        times[case] = (int(fields["ports"]), seconds)
+    with open(path, "w") as handle:
+        handle.write("# CPU seconds of each top-level case's last run (generation, simulation\n"
+                     "# and checker), written by make case-times; it sets the order in which\n"
+                     "# make starts the cases\n")
+        handle.write("case\tports\tseconds\n")
+        for case in sorted(times, key=lambda name: -times[name][1]):
+            if case in CASES:
+                handle.write(f"{case}\t{times[case][0]}\t{times[case][1]:.0f}\n")
+
+
+def long_cases():
+    """Cases with a long form (a build_long() beside build()), which make test-long runs."""
+    found = []
+    for case in CASES:
+        with open(os.path.join(ROOT, "dv", "tests", "cases", case + ".py")) as handle:
+            if "def build_long(" in handle.read():
+                found.append(case)
+    return found
 
 
 def source_digest(root, file_list):
@@ -83,13 +187,12 @@ def build(ports, build_root, force, root):
     # The C++ is compiled in four times as many pieces as there are jobs, so that
     # the pieces stay small and the jobs finish together
     jobs = max(1, int(os.environ.get("TG_DV_BUILD_JOBS", "2")))
-    command = ["verilator", "--binary", "--timing", "--assert", "-j", "2",
-               "--build-jobs", str(jobs), "--output-groups", str(4 * jobs),
+    command = ["verilator", "--main", "--exe", "--timing", "--assert", "-j", "2",
+               "--output-groups", str(4 * jobs),
                "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
                # Many small C++ files at -O1: the 32-port model otherwise spends hours in
                # the compiler on one file
                "--output-split", "20000", "--output-split-cfuncs", "2000",
-               "-MAKEFLAGS", "OPT_FAST=-O1",
                # Every run also writes coverage.dat into its folder for make coverage
                "--coverage-line", "--coverage-user",
                "--top-module", "tg_tb_top", "-f", file_list, "-f", "rtl/tg_chk.f",
@@ -102,17 +205,28 @@ def build(ports, build_root, force, root):
     # the lock and then find the build current
     with open(os.path.join(folder, "build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        return build_locked(command, folder, binary, stamp, digest, force, root, file_list)
+        # The compile is a step of its own after the verilator process has ended, because
+        # that process holds most of the build's memory and
+        # would otherwise keep it through the whole compile
+        compile_command = ["make", "-C", folder, "-f", "Vtg_tb_top.mk", "-j", str(jobs),
+                           "OPT_FAST=-O1"]
+        return build_locked([command, compile_command], folder, binary, stamp, digest, force,
+                            root, file_list)
 
 
-def build_locked(command, folder, binary, stamp, digest, force, root, file_list):
+def build_locked(commands, folder, binary, stamp, digest, force, root, file_list):
     if not force and os.path.exists(binary) and os.path.exists(stamp):
         with open(stamp) as handle:
             if handle.read() == digest:
                 return binary
     log_path = os.path.join(folder, "build.log")
     with open(log_path, "w") as log:
-        result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT)
+        for command in commands:
+            log.write(" ".join(command) + "\n")
+            log.flush()
+            result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT)
+            if result.returncode != 0:
+                break
     if result.returncode != 0:
         with open(log_path) as log:
             errors = [line.rstrip() for line in log if "%Error" in line]
@@ -145,13 +259,27 @@ def assertion_lines(log_path):
     return found
 
 
+def children_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def write_times(folder, ports, seconds):
+    """CPU seconds of each step of a run, which make case-times gathers into TIMES."""
+    with open(os.path.join(folder, "times.txt"), "w") as handle:
+        handle.write(f"ports {ports}\n")
+        for step, value in seconds.items():
+            handle.write(f"{step} {value:.1f}\n")
+
+
 def run_all(args):
     """Every case in order; the closing line adds up their checks."""
     passed = failed = 0
     for case in CASES:
         command = [sys.executable, os.path.abspath(__file__), case, "--seed", str(args.seed),
                    "--build", args.build, "--max-cycles", str(args.max_cycles),
-                   "--timeout", str(args.timeout), "--root", args.root]
+                   "--cpu-limit", str(args.cpu_limit), "--timeout", str(args.timeout),
+                   "--root", args.root]
         command += ["--four-state"] if args.four_state else []
         result = subprocess.run(command, capture_output=True, text=True)
         last = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
@@ -176,28 +304,42 @@ def main():
                                                           os.path.join(ROOT, "build", "dv")))
     parser.add_argument("--rebuild", action="store_true")
     parser.add_argument("--ports", type=int, choices=(8, 32),
-                        help="build size for the 32-port cases (unicast_e2e, permutation_full, "
-                        "uniform_random)")
+                        help="build size of a case that takes one (unicast_e2e, permutation_full, "
+                        "permutation_sustained, uniform_random)")
+    parser.add_argument("--long", action="store_true",
+                        help="run the case's long form (build_long), as make test-long does")
     parser.add_argument("--root", default=ROOT, help="tree holding rtl/ and dv/tb/ to build")
     parser.add_argument("--max-cycles", type=int, default=400_000)
-    parser.add_argument("--timeout", type=int, default=1500, help="seconds of simulation")
+    parser.add_argument("--cpu-limit", type=int, default=1500, help="CPU seconds of simulation")
+    parser.add_argument("--timeout", type=int,
+                        help="wall seconds of simulation, four times the CPU limit by default")
     parser.add_argument("--four-state", action="store_true",
                         help="run in the four-state simulator named by TG_FOUR_STATE_SIM")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     args.root = os.path.abspath(args.root)
+    args.timeout = args.timeout or 4 * args.cpu_limit
     if args.case == "all":
         return run_all(args)
 
+    started = time.process_time()
     case = importlib.import_module(args.case)
-    if args.ports:
-        # Smaller build for a quick run; the case still says which size it was written for
+    if args.long:
+        if not hasattr(case, "build_long"):
+            print(f"{args.case} has no long form")
+            print(f"{args.case}: 0 passed, 1 failed")
+            return 1
+        stimulus = case.build_long(args.seed)
+    elif args.ports:
+        # Another size than the case's own, for a quick run or a check at full size
         stimulus = case.build(args.seed, ports=args.ports)
     else:
         stimulus = case.build(args.seed)
-    folder = os.path.join(args.build, "runs", args.case + (f"_{args.ports}" if args.ports else ""))
+    suffix = "_long" if args.long else (f"_{args.ports}" if args.ports else "")
+    folder = os.path.join(args.build, "runs", args.case + suffix)
     stimulus.save(folder)
-    for name in ("tb_log.txt", "egress.pcap"):
+    seconds = {"generate": time.process_time() - started}
+    for name in ("tb_log.txt", "egress.pcap", "times.txt"):
         if os.path.exists(os.path.join(folder, name)):
             os.remove(os.path.join(folder, name))
 
@@ -222,18 +364,30 @@ def main():
             print(f"{args.case}: 0 passed, 1 failed")
             return 1
         command = [binary] + plusargs
+        if stimulus.notes.get("error_limit"):
+            # A sweep runs on past a fired assertion, so that one run shows every failing trial
+            command.append(f"+verilator+error+limit+{stimulus.notes['error_limit']}")
         workdir = folder
     # Beyond the output checks, an exit code, a time-out or a line of the log
     # in which a bound checker or the simulator reports an error fails the case
     faults = []
+    before = children_seconds()
+    # The simulation is limited in CPU seconds, so a case that shares a loaded machine
+    # is never cut short, and in wall seconds only to end a hung run
+    def limit_cpu():
+        resource.setrlimit(resource.RLIMIT_CPU, (args.cpu_limit, args.cpu_limit + 10))
+
     try:
         with open(os.path.join(folder, "sim.log"), "w") as log:
             result = subprocess.run(command, cwd=workdir, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout)
-        if result.returncode != 0:
+                                    timeout=args.timeout, preexec_fn=limit_cpu)
+        if result.returncode in (-signal.SIGXCPU, -signal.SIGKILL):
+            faults.append(f"simulation used more than {args.cpu_limit} CPU seconds")
+        elif result.returncode != 0:
             faults.append(f"simulation exited with {result.returncode}, see {folder}/sim.log")
     except subprocess.TimeoutExpired:
-        faults.append(f"simulation ran past {args.timeout} s")
+        faults.append(f"simulation ran past {args.timeout} wall seconds")
+    seconds["simulate"] = children_seconds() - before
     fired = assertion_lines(os.path.join(folder, "sim.log"))
     failures = len(faults) + len(fired)
     faults += [f"assertion: {line}" for line in fired[:20]]
@@ -241,6 +395,8 @@ def main():
         faults.append(f"assertion: {len(fired) - 20} more in {folder}/sim.log")
     check = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "scripts", "check_top.py"),
                             folder, "--name", args.case], capture_output=True, text=True)
+    seconds["check"] = children_seconds() - before - seconds["simulate"]
+    write_times(folder, stimulus.num_ports, seconds)
     lines = check.stdout.strip().splitlines()
     if not (lines and lines[-1].startswith(f"{args.case}: ")):
         # The checker itself failed, which counts against the case
