@@ -62,8 +62,8 @@ late decision adds, are served from there.
    * - crossbar
      - ``rtl/xbar``
      - one
-     - two register stages at the CPU output, one at a line output, whose
-       second is the editor's output register
+     - two register stages at the CPU output and one at a line output,
+       where the editor's output register stands in for the second
    * - egress (FIFO, editor, framer)
      - ``rtl/egress``
      - one per port
@@ -424,9 +424,11 @@ one. Each read stream sends a header beat and then data, never ahead of the
 writer, and is paced by credits from its egress FIFOs. A read stream is
 admitted only while the line rates of the ingress's active read streams add up
 to at most 37.5 Gb/s, which leaves room for header beats and bank conflicts.
-The fast path is never refused for this budget, and a stream to the CPU
-reserves nothing, so the reader sends it only in cycles in which no other
-stream has a beat ready. A read stream that has read its frame can go on with
+The fast path is never refused for this budget. A stream to the CPU is
+charged 10G, although the room check lets it run at the reader's pace,
+because it takes its turn at the crossbar input like the others and a CPU
+stream that got only the cycles left by the others could wait for ever
+behind a loaded ingress. A read stream that has read its frame can go on with
 the next head of its queue without a release (see `Chained reads`_).
 
 Prefill
@@ -443,14 +445,14 @@ worst case.
 That rate follows from the crossbar input, which takes one beat a cycle. The
 bypass goes first and takes at most 68% of the cycles at a 25G ingress (65-byte
 frames, six beats in 8.8 cycles) and 27% at 10G. The read budget lets an
-ingress run at most one other non-CPU stream beside a stream to a 25G egress,
-and at most two beside a stream to a 10G egress, and they share what is left
-round-robin. So a 25G stream from a 25G ingress is guaranteed 0.158 words a
-cycle against 0.606 drained by its egress. A frame of W words launched with P
-words in the FIFO cannot underrun if P is at least W (1 - r / d), where r is
-the read rate and d the drain rate. We round that fraction up to sixteenths
-and add eight words for the round-robin phase, the prefetch and bank
-conflicts::
+ingress run at most one other stream beside a stream to a 25G egress, and at
+most two beside a stream to a 10G egress, a stream to the CPU counting as a 10G
+one, and they share what is left round-robin. So a 25G stream from a 25G
+ingress is guaranteed 0.158 words a cycle against 0.606 drained by its egress.
+A frame of W words launched with P words in the FIFO cannot underrun if P is at
+least W (1 - r / d), where r is the read rate and d the drain rate. We round
+that fraction up to sixteenths and add eight words for the round-robin phase,
+the prefetch and bank conflicts::
 
   W = (MTU + 31) >> 4
   P = min(W, ((W * k + 15) >> 4) + 8)
@@ -495,21 +497,99 @@ covered.
 The rule rests on the read budget. If the budget lets more streams share an
 ingress, k has to be worked out again.
 
-A ``COMMIT`` can change a port's speed while its frames wait in the buffer or
-while a stream to it chains. The bypass share of an ingress follows the speed
-the port runs at now, while the frame facts keep the speed at its SOF, so the
-reader takes the ingress side of k from the faster of the two when the copy's
-read begins. For example, a 1,518-byte frame stored at 10G for a 10G egress
-gets P = 68 rather than 14 once its ingress has been committed to 25G, because
-the 25G bypass leaves the two streams about 0.16 words a cycle each against
-the 0.24 that its egress drains. The egress side of k and the budget of the
-stream both come from the egress speed at the grant, so a stream whose
-egresses have changed speed since then is offered no more chained copies. The
-next head needs a grant of its own at the new speed.
+Speed changes
+~~~~~~~~~~~~~
 
-A ``COMMIT`` that lands after a copy's read has begun is not covered. Its
-prefill is already on the header beat, and a copy granted at 10G can be drained
-at 25G, or a 10G ingress can start a 25G bypass, while it is read.
+A ``COMMIT`` can change a port's speed while its copies are read, chained or
+about to leave, and the interface specification says that no copy may then be
+cut short or sent at two speeds. The rates behind the prefill rule come from
+both speeds of a stream, so we watch both sides.
+
+A copy's own speed is fixed once its /S/ has left, because the PCS models
+change pattern only between frames, and the transmit model no sooner than
+seven cycles after the ``COMMIT``'s write cycle. The framer takes a launch
+decision from the committed speeds of the cycles before it, so a copy is
+always prepared for at least the speed of the pattern that sends it. All the
+work below therefore happens before /S/, where waiting costs only latency.
+
+*Egress raised under a read.* A stream granted for a 10G egress holds 4 units
+of the budget, so two more 10G streams may share its ingress. If the egress
+goes to 25G before the copy's /S/, the copy is drained at 0.606 words a cycle
+by a stream that is only sure of 0.105 (25G ingress, a full bypass and three
+streams) or 0.243 (10G ingress). The reader works out, when it loads a frame's
+facts, a second prefill with ``k`` = 53/64 or 10/16 for that case, and from the
+cycle it sees the stream's egress faster than the speed of its grant it sends
+that figure on every beat, until the stream starts again. The egress launches
+a copy once its FIFO holds the larger of the header's prefill and the newest
+beat's, or the end. After a rise of its own committed speed it asks for 488
+words (``EGRESS_RAISED_PREFILL_WORDS``) or the end, for 16 cycles and then
+until the next beat is written. The 16 cycles cover the reader and the
+crossbar, so that beat carries the raised figure. We wait for a beat rather
+than for a fixed time because a raised stream from a 25G ingress gets about
+one cycle in ten and can send nothing for longer than the guard, and the
+beats that were already on their way carry the old figure.
+
+The raised row of a 25G ingress counts in sixty-fourths. With sixteenths it
+would be k = 14 (0.875 against the exact 0.826), and at MTU 9,216 that asks
+for 513 words, more than the egress FIFO can take. Cut to 448, the copy would
+run dry about 30 words before its end. With 53/64 the figure is 486, and the
+FIFO reaches it, since room holds while it holds 497 words or fewer, even with
+six more in flight. So we hold the copy a little longer instead of dropping
+it. For example, a 1,518-byte copy from a 25G ingress granted at 10G gets
+P = 68, and 88 once its egress is raised. The case ``raised_prefill_jumbo``
+builds a stored 9,216-byte copy launched at its raised prefill beside two
+other streams and a full bypass of 65-byte frames.
+
+The arbiter does not take the budget again when a stream's egress speed
+changes, and this cannot over-subscribe the read port. The prefill rule rests
+on the number of streams that share the crossbar input round-robin, not on
+their rates, and the budget bounds that number. With a raised stream still
+counted at 4 units, a 25G stream (10 units) is granted only while no third
+stream runs, so it has the one other stream that its own ``k`` assumes.
+Streams to 10G egresses keep their third of what the bypass leaves, because
+round-robin gives the raised stream no more than the others. The raised
+stream itself is covered by its raised prefill, which assumes three streams
+and a full bypass. A stream lowered to 10G has reserved more than it needs,
+which only costs admissions, and a stream whose egress changed speed is never
+chained.
+
+The grant carries the speed for which the arbiter took the budget
+(``rate_fast``), and the reader takes the stream's speed from it. It used to
+sample the speed map itself a cycle later, so a ``COMMIT`` in that cycle could
+give a stream a budget and a prefill of two different speeds.
+
+*Fast-path copy raised before its launch.* A fast-path copy of a 10G frame is
+fed by the bypass at 10G, so it cannot leave a 25G egress at its launch cycle.
+The framer notes any 25G committed speed of its egress from the cycle before
+the grant (three cycles of history at the launch notice) to its launch cycle,
+and then holds the copy instead of sending /S/. The copy is started like one
+from the buffer, once the FIFO holds 448 words of it or its end. A 10G bypass
+fills 0.242 words a cycle, so 448 words last 739 cycles at 25G, in which
+another 179 arrive, more than the 129 that a 9,216-byte frame has left. The
+editor sees an ordinary late /S/, so its transparent clock and settings logic
+are unchanged. The framer reports the hold with the copy's source port, and
+the buffer manager of that port adds up the holds of all egresses in each
+cycle for ``CNT_SPEED_HOLD``, because the copies of one frame to several
+raised egresses are held in the same cycle.
+
+*Ingress raised.* A 10G ingress committed to 25G starts filling its bypass
+with up to 68% of the crossbar input, while a copy whose read began at 10G has
+a prefill worked out for 27%. Once that copy's /S/ has left nothing can make
+up for it, so the writer gives no fast path for 4,096 cycles from the SOF of
+the first frame received at 25G after one at 10G. The ingress's older copies
+are read meanwhile with no bypass beside them, at a third of the crossbar
+input or more, and a 9,216-byte copy paced by a 10G egress (0.242 words a
+cycle) is read within about 2,400 cycles. A copy whose read begins after the
+``COMMIT`` already takes the 25G side of ``k``, because the reader takes the
+ingress side from the faster of the speed at the frame's SOF and the speed
+committed now. A 1,518-byte frame stored at 10G for a 10G egress so gets
+P = 68 rather than 14.
+
+A speed that goes down needs nothing. The copy is drained more slowly than
+its prefill assumed, a fast-path copy of a 25G frame at a lowered egress leaves
+at its launch cycle while the FIFO takes the difference (at most 347 words of a
+9,216-byte frame), and a chained copy still needs its stream's speed to be the
+egress's, as before.
 
 Arbiter and crossbar
 --------------------
@@ -527,7 +607,8 @@ crosses the 33 x 33 array more than once in a cycle.
    * - request
      - each queue head is masked by what its ingress can take now (a free
        stream and read budget, room at the CPU egress, both ports enabled)
-     - ``req_uc_q``, ``req_mc_q``, the copies that can be watched
+     - ``unicast_request_q``, ``multicast_request_q``, the copies that can be
+       watched
    * - grant
      - every egress picks one requesting ingress round-robin, whether or not it
        is free
@@ -547,16 +628,37 @@ registered copy of the speed map and, for the request stage, of the enable
 map, one cycle behind the switch's, so that the wide masks do not load the
 registers that every buffer manager reads. The accept stage and the fast path
 use the enable map as it is, so a stopped port gets no grant from the next
-cycle on. The read budget of an ingress is counted in units of 2.5 Gb/s: 15
+cycle on. A normal grant carries the speed for which its budget was taken
+(``rate_fast``), and the reader uses that rather than a sample of its own. The read budget of an ingress is counted in units of 2.5 Gb/s: 15
 units in all, 4 for a 10G stream and 10 for a 25G stream. A stream is freed
 and its rate returned in the cycle after its release.
 
-The fast path works in the cycle the lookup result appears. Every egress in the
-frame's map that runs at the ingress speed, is idle (no connection, no grant in
-flight, FIFO, editor and framer empty) and has no other requester in that
-cycle is granted to the ingress, provided its bypass stream is free. All
-fast-path copies of a frame are granted in one cycle and share that stream.
-The remaining copies are queued. A normal grant that has stood at an egress
+The fast path works in the cycle the lookup result appears (``D`` in the
+interface specification). Every egress in the frame's map that runs at the
+frame's speed, is idle (no connection, no grant in flight, FIFO, editor and
+framer empty) and has no other requester in that cycle is granted to the
+ingress, provided its bypass stream is free. Three speed checks, split over
+two units, settle what runs at the frame's speed. The buffer manager asks only
+for egresses whose registered speed, the committed speed of ``D - 1``, is the
+frame's, and only while its own port's committed speed of ``D - 2`` is still
+the frame's. The arbiter grants only where its own copy of the speed map, of
+``D - 2``, gives the egress and the ingress port the same speed. Together they
+give the rule of the interface specification: the egress at the frame's speed
+in ``D - 2`` and ``D - 1``, and the ingress port in ``D - 2``.
+
+The buffer manager's check of its own port matters in one case only. Two
+``COMMIT`` writes with a shadow write between them, all between the frame's
+SOF and ``D - 3``, can move both ports to the other speed by ``D - 2`` and
+bring the egress back to the frame's speed in ``D - 1``. The other two checks
+then pass, and without the third the copy would be granted on the fast path
+where the specification reads it from the buffer. For example, take a 10G
+frame from port 0 with ``D = 7`` to port 2 at 25G. A ``COMMIT`` in write cycle
+-2 raises port 0 to 25G from cycle 0, a shadow write lowers port 2, and a
+``COMMIT`` in write cycle 4 puts port 2 at 10G from cycle 6. The top-level
+case ``fast_path_speed_commit`` sweeps the three writes around the frame.
+
+All fast-path copies of a frame are granted in one cycle and share that
+stream. The remaining copies are queued. A normal grant that has stood at an egress
 for a full cycle counts as a grant in flight. Until then the fast path wins
 the egress, as the interface specification states for a copy queued in the
 same cycle, and after that the normal path keeps it, so a run of fast-path
@@ -641,17 +743,27 @@ stream, because no copy is chained once a stream has read 64 words, so up to
 register stages behind a new request, so a competing ingress can see at most
 one more copy chained before the stream ends.
 
-The stream releases when its last word is read, so ``X`` is set by the read
-rate, not by the wire. The slowest rate a stream is guaranteed is that of a
+The stream releases with its end beat, in the cycle that beat enters the
+crossbar (see `Handover between sources`_), not when its last word is read.
+A grant whose queue head was dropped after its request, for a port stop or a
+bad frame, starts an empty stream that sends no beat. It is released two
+cycles after the grant reaches the ingress at the earliest, because in the
+cycle after the grant the arbiter's request register can still hold the
+dropped head and would grant the freed egress to it again.
+Up to four words can wait in the prefetch FIFO after the last read, but they
+leave at the same share of the crossbar input as the reads, so ``X`` is still
+set by the read rate. The slowest rate a stream is guaranteed is that of a
 25G ingress to a 10G egress beside two other 10G streams and a full bypass,
 about 0.105 words a cycle (the 25G to 10G row of the prefill table). The
 egress FIFO does not hold such a stream back, because a 10G egress drains
-about 0.242 words a cycle. With frames of up to 1,518 bytes (W = 96 words) the
-worst stream reads 63 + 96 words, so ``X`` is about 159 / 0.105, or 1,511
-cycles. When the stream reads faster than that, the wire sets the pace
-instead, and the same copies leave a 10G egress in about 718 cycles even with
-the appended trailer. At MTU 9,216 (W = 578) the read-limited sum gives about
-6,090 cycles.
+about 0.242 words a cycle. A grant can also be held while the copy ahead at
+its egress sends its last four words, about 38 cycles at that share. With
+frames of up to 1,518 bytes (W = 96 words) the worst stream therefore waits
+for 4 words and sends 63 + 96, so ``X`` is about 163 / 0.105, or 1,549
+cycles. When the stream reads faster than its egress drains, the wire sets the
+pace instead, and the same copies leave a 10G egress in about 718 cycles even
+with the appended trailer. At MTU 9,216 (W = 578) the read-limited sum gives
+about 6,128 cycles.
 
 The chain map is two bits for every pair of ingress and egress, and in the
 32-port build it adds about 2,100 registers and 16,000 cells to the arbiter
@@ -718,8 +830,8 @@ as busy at the pins. A held grant is a normal grant of the round, so the counts
 of the service bound are unchanged, and the exclusive-egress proof follows the
 next owner as well as the owner. The time from a held grant to its release
 also covers the wait for the copy ahead, which has at most four words left to
-read when the grant is made. The cycle formula of the service bound has not
-been worked out again for that wait.
+send when the grant is made, and ``X`` of the service bound includes it (see
+`Chained reads`_).
 
 With the handover, uniform random unicast of 64-byte frames at 90% load on 8
 ports delivers every frame of 2,500 per port (case
@@ -739,17 +851,15 @@ We therefore let every ingress watch one of its requesting copies at a time.
 The copies are the unicast and multicast copies to each Ethernet egress (64 in
 the 32-port build), taken round-robin from a pointer that moves past each copy
 it watches, and the watch moves on when that copy is granted or its request
-drops. The CPU egress is left out, because its grant also waits for the CPU.
-A watched copy that has waited ``RESERVE_AGE`` cycles (128, or 8 in the
-4-port build so that proofs stay short) is reserved. While
-the reservation holds:
+drops. The CPU egress is left out, because its grant also waits for the CPU
+(see `Claim of the CPU egress`_). A watched copy that has waited
+``RESERVE_AGE`` cycles (128, or 8 in the 4-port build so that proofs stay
+short) is reserved. While the reservation holds:
 
 * the reserved copy asks for its egress once the ingress has a free read
   stream and the budget for its speed,
 * other copies of the ingress ask only while a second read stream is free and
-  the budget covers them on top of the reserved rate. Until the reserved copy
-  fits the budget it could not use the stream, so CPU copies may still take
-  it.
+  the budget covers them on top of the reserved rate.
 
 The fast path has its own stream and is never held back by a reservation.
 
@@ -826,10 +936,77 @@ reservation stays ready until it ends while the speed map holds still.
 The CPU egress is served one frame at a time, and only when the CPU egress FIFO
 has room for the whole frame, so a slow CPU never holds a crossbar input.
 
-The crossbar has two register stages. The second stage of a line port's
-output is the register at the editor's output (see `Egress`_). Each output is
+The crossbar has two register stages at the CPU output and one at a line
+output, where the editor's output register stands in for the second (see
+`Egress`_). Each output is
 connected to one input and stream for the length of a transfer and takes only
 that stream's beats. Several outputs on one stream is the multicast fan-out.
+
+Claim of the CPU egress
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A copy to the CPU competes for a read stream with the other copies of its
+ingress, and its grant also waits for room for the whole frame in the CPU
+egress FIFO. Without help, a loaded ingress hands every stream that frees to
+its line copies while the CPU egress is busy with copies from other ingresses,
+and small frames from other ingresses can take the room that a large frame
+waits for. A watch would not do here, because a watched CPU copy would stop
+the rounds of its ingress for as long as the CPU stalls.
+
+Each ingress therefore counts how long its CPU copy has waited, and a copy
+that has waited ``RESERVE_AGE`` cycles is aged. When no claim stands, the
+arbiter gives the claim of the CPU egress to one aged ingress, round-robin from
+a pointer that moves past each ingress it picks (``cpu_claim_q``). The claim
+ends with the copy's grant or when its request drops. While it stands, the CPU
+requests of every other ingress are masked, so the room that the CPU frees
+goes to the claimed copy. While the claimed frame fits that room, its ingress
+keeps a free read stream and 10G of budget for it: other copies ask only while
+one more stream is free than the reservation and the claim need together, and
+while the budget covers them on top of both. The claim holds nothing while its
+frame does not fit, so a CPU that stops reading costs the ingress nothing.
+
+The reservation and the claim of one ingress can both wait for a stream. The
+one made first goes first (``cpu_claim_older_q`` is set when the claim starts
+with no reservation at its ingress, or once that reservation ends), and one
+that already holds its stream keeps it (``reserve_ready``,
+``cpu_claim_ready_q``). The 10G rate of a CPU copy and the 25G rate of a
+reserved copy together fit the budget of 15, so the second of the two waits
+only until the other streams of the ingress end. The accept stage takes the
+claimed CPU copy right after the reserved copy. For example, take an ingress
+with three 10G streams to line egresses and more line heads waiting, and a CPU
+copy behind them. After 128 cycles the CPU copy is aged and, once the claims of
+other ingresses ahead of it have ended, claimed. The CPU egress then finishes
+its current copy, no other ingress asks for it, and the next stream that frees
+at the loaded ingress goes to the CPU copy.
+
+Why the CPU bound holds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The claim pointer moves past each ingress it picks, and an aged copy stays aged
+until its grant, so at most ``N - 1`` claims by other ingresses come before its
+own. Take a claim and a CPU that keeps ``m_axis_tready`` high. The copy that
+holds the CPU egress when the claim starts (or one of the two at most accepted
+in the next cycles from requests masked before) is sent within ``X``, and the
+CPU egress then holds for four cycles. No other copy is granted there, so the
+FIFO only drains, at a beat a cycle with at most one event message between two
+frames, and empties within ``2F`` cycles. From then on the claimed frame fits
+for good, so the claim holds. Its ingress's streams free within ``X``, and
+only a reservation made before the claim can take one of them first, so the
+claimed copy holds a stream within ``X``. Its request then passes the mask,
+the grant stage picks it (it is the only requester) and the accept takes it
+first after any reserved copy, within a few cycles. The pipeline and the
+handover of the claim are counted as 24 cycles, which gives ``2X + 2F + 24``
+per claim and ``RESERVE_AGE + N (2X + 2F + 24)`` in all.
+
+A reservation made before a claim still gets a stream within ``X``, as the
+claim takes at most one stream ahead of it, and the rate it needs fits beside
+the claim's, so the bound of the line copies keeps its form and figures. The
+count of claims is proved on the 4-port build (see `Proofs`_) and asserted in
+every simulation by ``tg_arbiter_chk``, with checks that an aged copy is
+claimed at once when no claim stands, that only the claimed ingress is
+granted the CPU egress and that a claim holding its stream keeps it. The time
+terms rest on the CPU's ``tready`` and on the accept argument above, and are
+not proved.
 
 Egress
 ------
@@ -839,10 +1016,10 @@ the FIFO lets the PTP update use the real departure time.
 
 The egress FIFO holds 512 words, in twelve 128 x 64 register-file macros, so
 a frame read from the buffer can wait for a prefill threshold of up to 448
-words. It asserts room while at least 8 words are free beyond all that can
-still be in flight, and the round trip from room to a source and back through
-the crossbar is at most six cycles. Bypass beats are
-not paced by room, because the egress drains at least as fast as the ingress
+words, or 486 after its egress was raised to 25G. It asserts room while at
+least 8 words are free beyond all that can still be in flight, and the round
+trip from room to a source and back through the crossbar is at most six
+cycles. Bypass beats are not paced by room, because the egress drains at least as fast as the ingress
 fills.
 
 The editor removes the original FCS (kept as payload in the append trailer
@@ -884,6 +1061,8 @@ buffer, cut-through or stored, launches once its own prefill threshold or its
 end are in the FIFO, so a read that the bypass slows down cannot underrun the
 framer. The buffer reader puts the threshold (at most 448 words) on the
 frame's header beat, and the editor keeps it while the frame is in its hands.
+The reader may raise it on later beats after a speed change, and the egress
+then takes the larger figure (see `Speed changes`_).
 Such a frame starts in lane 0 when the gap allows, because its first word is
 already in the framer.
 
@@ -893,7 +1072,10 @@ Transmit settings
 A copy leaves with the committed transmit set of the cycle four before the
 strobe that takes its /S/. The egress keeps the set of each of the last four
 cycles in a short shift register, so the set of that cycle is at hand when the
-strobe comes, and the editor keeps it for the frame. The departure stamp takes
+strobe comes, and the editor keeps it for the frame. ``DEVICE_ID`` rides in the
+same register, so a trailer carries the value of that cycle too, whichever
+path the copy took. The editor writes it into the trailer when it edits the
+frame's end, never when it reads the header. The departure stamp takes
 its speed and compensation from the same cycle. The transparent clock's sums
 for each candidate departure cycle are formed from compensation and speed
 that have passed through four registers, so they agree with it. Its two other
@@ -912,15 +1094,15 @@ late as the frame allows:
   untagged frame needs and what follows the body. When the end beat arrives
   before the set is known, the editor sends on the words that hold frame
   bytes in every mode, keeps the last 5 to 20 bytes in its residue and waits
-  in a state of its own (``EDIT_END``). The set is known from the cycle after
-  the /S/ strobe, and the end then goes out as before. It is known sooner once
+  in a state of its own (``EDIT_END``). The set is known in the cycle of the
+  /S/ strobe, and the end then goes out as before. It is known sooner once
   the /S/ word waits in the transmit register, because the strobe then comes
   within a cycle at 25G and within four at 10G. If every set the copy may
-  still take has the same trailer mode and correction setting, the end goes
-  out at once, and at 25G this gives the next frame's first word the cycle it
-  needs to start in the gap that the deficit idle count allows. For a frame
-  of 64 bytes or more the end is early enough for the framer at both speeds
-  and in both lanes.
+  still take has the same trailer mode, correction setting and
+  ``DEVICE_ID``, the end goes out at once, and at 25G this gives the next
+  frame's first word the cycle it needs to start in the gap that the deficit
+  idle count allows. For a frame of 64 bytes or more the end is early enough
+  for the framer at both speeds and in both lanes.
 * PTP correction. The editor captures the old correctionField and checksum
   of every event message, whatever the setting. A word that holds those
   fields waits in the output register until the set is known, and then waits
@@ -937,16 +1119,47 @@ late as the frame allows:
   can come up to five cycles after the launch, and there is time to finish
   the sum after it.
 
+Both bounds hold only while the port runs the strobe pattern of its committed
+speed. After a speed change the PCS may switch pattern at any cycle of the
+first gap that ends five or more cycles after the new speed is committed, and
+across the switch two strobes can be six cycles apart. We cannot tell from the
+committed speed which pattern a waiting /S/ will meet, so from the change until
+an /S/ strobe that ends such a gap the editor takes no set early, and ends a
+frame or lets its PTP fields go only after the /S/ strobe. A frame read from
+the buffer starts in lane 8 in that window, because a lane-0 start at 25G
+needs the word with an Ethernet event message's correctionField in the
+strobe's own cycle. The window costs a few bytes of gap at most and only after
+a speed change.
+
 A fast-path copy may put out its /S/ before the editor has read its header.
 The editor then keeps that strobe's set aside and gives it to the frame when
 the header arrives. This record of strobes and frames, and the flags for the
 sets a copy may still take, sit in a small module of their own
-(``tg_editor_settings``). A runt so short that the editor reaches its end with
-fewer than two words sent cannot wait for its set without running the framer
-dry. It takes the set of four cycles before the cycle in which the editor
-reaches its end, and the strobe of its /S/, which comes later, is skipped. A
-runt whose end waits for its set with fewer than three words sent starts in
-lane 8, since its third word would reach a lane-0 start too late.
+(``tg_editor_settings``).
+
+A runt whose end waits for its set after one word has gone ahead lets the end
+go in the cycle of its /S/ strobe, with the set that the strobe selects. The
+framer takes the first word at that strobe and needs the end word no sooner
+than at the next one. A runt whose end reaches the editor before any word of it
+has gone ahead (at most 20 bytes as the editor receives it, FCS included) needs
+its first word in the framer at the strobe itself, and that word already
+depends on the trailer mode. For such a runt the editor forms, in every cycle
+until its /S/ strobe, the first two words for the set that a strobe in the
+next cycle would select, the set of three cycles back. It offers the first
+word to the framer and keeps the second behind it. The framer takes an offered
+word only at the strobe that takes /S/ and never queues it, so an offer that
+is not taken is simply replaced by the one for the next cycle. Once the offer
+is taken, the editor sends the second word and goes on with any padding as if
+it had sent both. For example, an 18-byte runt whose /S/ waits at 25G while a
+``COMMIT`` turns the trailer from off to replacing the FCS is offered its 14
+bytes alone in one cycle, and in the next cycle its 14 bytes and the first two
+trailer bytes, with the remaining ten behind. Whichever strobe takes /S/ takes
+the word of its own set. A stored runt of this size starts in lane 8, because
+its /S/ must be loaded while only the offer is in the framer. A runt whose end
+waits for its set with fewer than three words sent starts in lane 8 too, since
+its third word would reach a lane-0 start too late. ``tx_settings_runt_sweep``
+and ``tx_settings_short_runt`` sweep a ``COMMIT`` across the /S/ strobes of
+fast-path runts of 18 to 60 bytes at both speeds.
 
 Transparent clock
 -----------------
@@ -1045,8 +1258,9 @@ the editor took the header). The correctionField is then one add. The checksum
 needs only the wrap past 2\ :sup:`64`, which is the carry out of the low 48
 bits with the high 16 bits all ones, and that carry is found by comparing the
 old low 48 bits against 2\ :sup:`48` less the residence, worked out ahead. The
-correctionField is ready two cycles after the old field reaches the editor,
-and the checksum two cycles after it and no sooner than three after /S/. The
+correctionField is ready two cycles after the old field reaches the editor and
+no sooner than two after /S/, and the checksum two cycles after the old field
+and no sooner than three after /S/. The
 word holding either field waits in the editor until then.
 
 Example: a 10G Sync over UDP through the bypass, untagged, /S/ in lane 8 at
@@ -1102,7 +1316,11 @@ checksum is still bound by the three cycles after /S/ of the late sum:
      - 18 or 19
 
 These cycles were read from the editor in a simulation of ``ptp_timestamp``,
-which sends these messages at every strobe phase. A tagged message over
+which sends these messages at every strobe phase. They also follow from the
+rules above. The old UDP field reaches the editor by ``t+1`` for /S/ at 15 or
+16, so the checksum is ready by ``t+3``, and since a 25G pattern never has
+three strobes in a row, the third strobe after /S/ comes at ``t+4`` at the
+earliest and the checksum word is due by ``t+3`` at the earliest. A tagged message over
 Ethernet with /S/ at 15 has its second payload word ready in the cycle it is
 due, and so does the UDP checksum word when the third strobe after /S/ comes
 at ``t+4``. The other words have a cycle to spare.
@@ -1277,7 +1495,9 @@ cycle after its end beat and has a cycle to spare.
 ``fault_priority`` sends two 25G runts (40 bytes and the FCS). Both leave at
 15, one at a phase with strobes in 15 and 17 and one at the phase with strobes
 in 15 and 16, which is the worst one. ``runt_phases_25g`` runs every strobe
-phase.
+phase at four receive phases, and ``runt_rx_phases_25g`` with its three
+siblings runs the other 29 receive phases against every transmit phase each
+reaches.
 
 10G strobes are four or five cycles apart, so /S/ must be ready by cycle 12 to
 leave by cycle 16. At 25G strobes are one or two cycles apart, and the launch
@@ -1348,6 +1568,63 @@ read never misses an event. Until the first scan pass has reached a word, the
 RAM holds no count and the accumulator alone is the value, which is how the
 counters read zero after reset without clearing the RAM.
 
+Stopping a port under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stop reaches three places at different times. The queues see the port's
+control at once and drop flushed heads, the arbiter sees the registered enable
+map a cycle later and grants the port nothing more, and the egress sees the
+control at once. Whatever was granted to the egress before the arbiter saw the
+stop is still on its way: the copy in transfer, copies chained onto its read
+stream, a copy held as the next connection, and a fast-path copy whose header
+has not arrived. We let every one of them run to its end into the egress and
+drop it there, because cancelling a transfer at its source would need the
+source's credits and stream state to be unwound in mid-copy.
+
+The arbiter marks each egress connection that was in place while the egress
+was stopped (``stale_q``). The mark stays through a handover to the held next
+copy and through chained copies, and it clears only when the egress goes idle.
+While it is set the egress takes no next grant and the chain map stays closed
+for it, also after the restart, so nothing granted after the restart can land
+behind a stale copy. A stale egress is busy, so it takes no normal or
+fast-path grant either. The arbiter sends the mark next to the connection
+(``arb_egress_stale``), and the egress delays it by one cycle to line it up
+with the beats, which leave the crossbar a cycle after the connection selects
+them at a line port.
+
+The egress drops every beat that arrives while it is stopped or marked stale.
+It counts copies rather than beats. A counter holds the copies whose header
+has entered the egress FIFO and whose /S/ has not been taken at a strobe. In
+the first cycle of a stop the FIFO, editor and framer are flushed and that
+count goes to ``CNT_DROP_STOPPED`` in one event, and every header dropped later
+adds one. A bypass copy can put out its /S/ before its header arrives, so the
+counter may go below zero, and the first dropped header then settles it
+instead of counting.
+
+A frame that is open on the wire when the framer is flushed gets an /E/ /T/
+word at the next strobe. The framer counts a frame only once the strobe takes
+the word that holds its /T/, so a frame whose end word was loaded but not yet
+taken is cut and counted as stomped rather than counted twice. The stomped
+count goes out in the cycle after the flush, because a strobe in the flush
+cycle can take the /T/ of one frame and the /S/ of the next.
+
+For example, egress 5 runs at 10G and sends copy A from ingress 1. Copy B from
+ingress 2 is held as the next connection, and two copies sit in the FIFO.
+Port 5 is disabled with write cycle 100, so the egress is flushed in cycle 102
+while A is on the wire. A leaves with /E/ /T/ at the next strobe and counts as
+stomped, and ``CNT_DROP_STOPPED`` of port 5 goes up by 2. The arbiter sees the
+stop in cycle 103 and marks the connection. The port is enabled again before
+A's last beats have crossed. They are dropped, the connection passes to B
+still marked, and B's header is dropped and counted as it arrives. When B's
+end beat has entered the crossbar the egress goes idle, the mark clears, and
+the next grant to port 5 is a copy queued after the restart.
+
+The CPU egress has no framer to flush. Its FIFO drops a frame at the header
+beat that arrives while the port is stopped, and rolls back the frame it was
+writing at the first data beat after the stop. Either drop sends one pulse to
+``CNT_DROP_STOPPED`` of the CPU port, and the frame's later beats find no open
+frame and are neither written nor counted.
+
 ``PORT_STATUS.busy`` is counted, not timed. Every buffer manager keeps, per
 egress, the number of copies in the VOQ and in the multicast queue that were
 queued before that egress last restarted. While the egress is stopped the
@@ -1387,8 +1664,7 @@ Proofs
 The proofs run on the 4-port build with 8 pages per port (``make formal``, with
 SymbiYosys). There are two harnesses. The switch harness
 ``dv/formal/tg_formal_top.sv`` holds the buffer managers of the sending ports,
-the arbiter, the crossbar and the four egress FIFOs, all as they are in
-``rtl/``. Around them sit a source per sending ingress, which plays the receive
+the arbiter, the crossbar and the four egress FIFOs, all from ``rtl/``. Around them sit a source per sending ingress, which plays the receive
 stream and the forwarding result from free inputs, and a sink per egress, which
 drains the egress FIFO the way the editor and framer do. The source writes a
 4-bit sequence number into the low data bits of every beat of a frame, so that
@@ -1398,6 +1674,17 @@ each line port's editor, so a beat reaches a harness FIFO one cycle later than
 it reaches the switch's. The arbiter harness ``dv/formal/tg_formal_arb_top.sv``
 holds the arbiter alone, with free requests, releases and egress state, which
 is small enough for proofs without a depth limit.
+
+The switch harness is read into five models by parameters. The plain model
+holds every setting at its reset value. The stored model sets every port to
+25G and store-and-forward (``ALL_25G``, ``ALL_STORE_AND_FORWARD``). The speed
+model lets each port's speed be committed at any cycle (``FREE_SPEED``), and
+the marks model tells two frames of ingress 0 apart by marks instead of
+sequence numbers (``MARKS``), for the order attempt below. The buffered model
+is the narrowest. It sends one frame from port 0 for egress 1 with every port
+at 10G and in cut-through mode, and its egresses are never idle to the fast
+path, so that the copy is read from the buffer and cut through on its
+prefill (see `Depth and reach`_).
 
 Each property is written twice. The harness form is a set of immediate
 assertions with the ghost state it needs, because the proof flow reads no
@@ -1425,11 +1712,15 @@ failure.
      - checker in simulation
    * - every page returns to the free list exactly once and none leaks
      - ``pages_*`` (``tg_formal_pages``, bound in each buffer manager)
-     - bounded, depth 26
-     - ``tg_page_life_chk`` (``a_page_pop_free``, ``a_page_push_a_owned``,
-       ``a_page_push_b_owned``, ``a_page_push_once``,
+     - bounded, depth 26, after two attempts without a depth limit
+     - ``tg_page_life_chk`` (``a_page_pop_free``, ``a_page_writer_push_owned``,
+       ``a_page_queues_push_owned``, ``a_page_push_once``,
        ``a_page_push_not_popped``, ``a_page_counted``,
-       ``a_page_none_leak``)
+       ``a_page_none_leak``, and for the strengthening
+       ``a_page_free_window``, ``a_page_free_once``, ``a_page_free_or_owned``,
+       ``a_page_writer_frame_owned``, ``a_page_queue_walk_owned``,
+       ``a_page_referenced_owned``, ``a_page_count_range``,
+       ``a_page_before_init``)
    * - no egress takes two sources in a cycle
      - ``exclusive_*`` (``tg_formal_exclusive``, bound in the arbiter)
      - proved, arbiter alone
@@ -1438,17 +1729,21 @@ failure.
    * - every granted frame leaves whole
      - ``whole_*``
      - bounded, depth 22, and depth 32 with every port at 25G and in
-       store-and-forward mode
+       store-and-forward mode, which covers a handover
      - ``tg_transfer_chk`` (``a_header_starts_transfer`` to
        ``a_transfer_ends``)
    * - order holds per ingress, egress and class
-     - ``order_per_class``
-     - bounded, depth 24
+     - ``order_per_class``, and ``marked_order`` in the marks model
+     - bounded, depth 24, after two attempts without a depth limit
      - ``tg_transfer_chk`` (``a_order_per_class``) at the egress and
        ``tg_ibm_chk`` (``a_order``) at each copy's start
    * - a cut-through frame never underruns its egress
-     - ``underrun_cut_through``
-     - bounded, depth 22, which holds fast-path copies only
+     - ``underrun_cut_through`` and ``underrun_rows_kept``
+     - bounded, depth 22, which holds fast-path copies only, also with speed
+       committed at any cycle (``underrun_speed``). Copies cut
+       through from the buffer on their prefill are bounded to depth 58 in
+       the buffered model (``underrun_buffered_early`` and
+       ``underrun_buffered``).
      - ``tg_underrun_chk`` (``a_frame_never_underruns``)
    * - a queue head is granted within the bound of rounds in the interface
        specification
@@ -1461,7 +1756,12 @@ failure.
 A page is owned from the pop that takes it off the free list to the push that
 returns it. A pop must find the page free and a push must find it owned, so a
 page can neither be handed out twice nor returned twice, and the free count
-plus the owned pages always make 8. An ingress is quiet when no frame is being
+plus the owned pages always make 8. For induction we also assert what makes
+this hold from any reachable state: the free list's slots from its head to its
+count name exactly the pages that are not owned, each once, and its tail lies
+count slots past its head. The writer's current frame, every frame with a
+reference or waiting for its pages to be freed, and the page under the
+queues' free walk are owned. An ingress is quiet when no frame is being
 received or waits for its decision, it holds no stream and requests nothing. A
 leak is an owned page after 8 quiet cycles in the harness. The simulations wait
 4 x PAGES + 16 quiet cycles instead, because a soft reset or a disabled egress
@@ -1484,11 +1784,37 @@ same ingress and class at that egress.
 
 The sink launches a fast-path copy at the first strobe at or after its SOF
 cycle plus L_launch, as the framer does, and any other copy once its end, or
-its prefill count of data words behind the header, is in the FIFO. It then
+its prefill count of data words behind the header, is in the FIFO. After a
+rise of the committed speed it asks for 448 words for 16 cycles, where the
+egress asks for 488 and then waits for a beat, so the sink never launches
+later than the egress. It then
 takes the header at the launch strobe and a word at each later strobe. A strobe
 that finds the FIFO empty inside a copy launched before its end is an underrun.
 In simulation the same property is the framer's: inside a frame, every strobe
-must find a word loaded.
+must find a word loaded. ``underrun_rows_kept`` asserts that no egress FIFO
+holds more words in its RAM than the RAM model keeps rows, so a longer proof
+can't read a word the model has overwritten.
+
+In the speed model the committed speed of every port is a free input in each
+cycle after reset, except that the committed set changes at most once in 6
+cycles. A change takes a shadow write and a ``COMMIT``, and the register bus
+takes one write at a time, each finished two cycles after its write cycle. The
+buffer managers take the committed speed as their setting and the arbiter as
+its speed map, registered once as in the switch. The PCS patterns
+change only between frames. The receive pattern takes the committed speed at
+once, so that every frame arrives at the speed that its buffer manager takes at
+the header. The transmit pattern takes the speed committed five cycles before
+(``TX_PATTERN_LAG`` of 4), which is the pattern change at ``w + 7`` of a
+``COMMIT`` with write cycle ``w``. Before the framer held such copies,
+``underrun_speed`` failed at step 15. A 10G frame's fast-path copy was granted
+in step 6, a ``COMMIT`` raised its egress to 25G in the committed set of the
+same step, and the egress's pattern turned to 25G in step 11, while it was
+still between frames. The copy launched in step 11, at its SOF plus 12, and
+the third 25G strobe after it found the egress FIFO empty. With the hold of
+*Speed changes* the harness's sink holds the copy as the framer does, and the
+task is bounded to depth 22. It used to run to 24, but on the present RTL
+step 22 alone took about 6 minutes at a load of about 30, so depth 24 no
+longer fits the CPU limit (a known issue).
 
 The round bound is checked on the arbiter alone against the watch and
 reservation that the arbiter keeps per ingress. A copy waits from the cycle
@@ -1514,7 +1840,19 @@ egress pointer to the waiting ingress never exceeds 5. In the first ready
 cycle the distance is counted as 4, because the grant standing then was
 picked before the copy asked. The induction also uses the exclusive-egress
 assertions and the read budget's bookkeeping (the rate of an ingress is the
-sum of the rates of its busy streams). The proof runs to depth 4.
+sum of the rates of its busy streams). The proof runs to depth 4. Since the
+claim of the CPU egress can hold a stream and budget beside a reservation, the
+induction also uses the ``round_egress_state_claim_*`` assertions: one ingress
+at most holds the claim, and where the claimed copy and the reservation of one
+ingress both hold their stream, the free read streams and the budget cover
+the two.
+
+The claim share of the CPU bound is proved the same way on the arbiter alone
+(task ``round_cpu``). While an aged CPU copy waits unclaimed, other ingresses
+claim the CPU egress at most 4 times. The induction uses one more assertion,
+that the claims counted plus the distance from the claim pointer to the copy's
+ingress stay below 5, and it runs to depth 4. The reach task ``reach_claims``
+shows an aged copy that waits while two other ingresses claim.
 
 The counts alone do not exclude a wait in which nothing moves. Pointers move
 only on an accept, so a grant that its ingress never takes idles the egress
@@ -1547,8 +1885,53 @@ The arbiter harness takes two rules of the buffer managers for granted
 and a fast request names only line ports other than its own. The switch
 harness asserts the same rules of the real buffer managers in the ``env``
 task, so the arbiter proofs hold for the switch as far as that task reaches.
-Note that a buffer manager may release a stream in the cycle after its grant,
-when the grant finds its queue head gone and the stream is empty.
+A buffer manager whose grant finds its queue head gone releases the empty
+stream two cycles after the grant at the earliest (see `Chained reads`_).
+
+Attempts without a depth limit
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Page life and order were each given two attempts at a proof without a depth
+limit on the switch harness. Neither succeeded, so both stay bounded. The
+attempts sit in ``dv/formal/tg_switch_induction.sby``, and
+``python3 -B dv/formal/run_formal.py pages_pdr`` (or ``order_pdr``,
+``pages_induction``, ``order_induction``) reruns one. ``make formal`` leaves
+them out.
+
+The first attempt gave ABC's PDR the property's own assertions, on the plain
+model. We stopped each run after 15 minutes of wall time on the shared machine
+(a load of about 22). For page life PDR had reached frame 8, for order frame 7,
+and neither had converged. The order assertion as written can't be inductive
+anyway, because the 4-bit sequence number wraps after 16 frames. A state in
+which an egress last saw frame 3 of an ingress and the next frame there is
+frame 3 of the following round is as good as any other to the solver.
+
+The second attempt for page life was k-induction (Yosys-SMTBMC with Yices) with
+the strengthening above. At a depth of 10 the base case passed and the
+induction step was still running after 25 minutes, so we took it to depth 2,
+where each counterexample to induction comes in a few minutes, and read the
+counterexamples. The first began with the free list still in its start-up
+sweep while frames held pages, which ``pages_before_init`` and
+``pages_count_range`` now rule out. In the second, the writer's walk, which
+frees the pages behind a frame that nothing has queued, returned a page that
+was the first page of another frame still holding four references, and drops
+and stream ends took the reference counts of three frames below zero.
+Ruling these out needs invariants over the page links (every owned page lies
+on the chain of exactly one frame) and over the queues' linked lists and the
+read streams (every frame that a queue entry or a stream names is owned, and
+its reference count equals the copies of it still to read). Those were not
+written.
+
+The second attempt for order replaced the sequence numbers by two marks (the
+marks model). The source marks one frame of ingress 0 and, optionally, one
+later frame, and ``marked_order`` fails when the first marked frame reaches an
+egress after the second has reached it in the same class. This holds however
+many frames pass, so it can be inductive. It holds to depth 24 in a bounded
+run. k-induction at depth 2 failed at once on a state in which egress 3 had
+seen the second mark while the source had marked nothing, and a word carrying
+the first mark was on its way. Ruling that out needs the marks of every word
+held anywhere (buffer banks, bypass holding FIFO, crossbar registers, egress
+FIFOs) tied to the source's choice, which was not written either.
 
 Abstractions
 ^^^^^^^^^^^^
@@ -1583,21 +1966,32 @@ design as it is.
      - Each port runs the pattern of the testbench's PCS models, 8 valid
        cycles in 33 at 10G and 20 in 33 at 25G, from a free phase
        (``tg_formal_pattern``, shared by source and sink). Receive and
-       transmit phases are free and independent.
+       transmit phases are free and independent. A pattern changes speed only
+       between frames.
    * - settings
      - Speed, cut-through mode and MTU (64 to 9,216) of each port and
-       ``CUT_WORDS`` (1 or more) are free at reset and then held. Every port is
-       enabled and out of soft reset. The tasks of ``tg_switch_stored.sby``
+       ``CUT_WORDS`` (1 or more) are free at reset and then held, except the
+       speed in the speed model, as described above. Every port is enabled
+       and out of soft reset. The tasks of ``tg_switch_stored.sby``
        set every port to 25G and store-and-forward (``ALL_25G`` and
        ``ALL_STORE_AND_FORWARD``), so that every copy is read from the buffer.
-       This makes the end of a stored copy cheap enough to reach.
+       This makes the end of a stored copy cheap enough to reach. The
+       buffered model sets every port to 10G and cut-through mode
+       (``ALL_10G``, ``ALL_CUT_THROUGH``), an MTU of at most 160 bytes
+       (``MTU_LIMIT``) and every receive pattern to phase 0
+       (``FIXED_RX_PHASE``), and no egress ever looks idle to the fast path
+       (``EGRESS_NEVER_IDLE``). A busy egress refuses only the fast path, so
+       this leaves every copy to the buffer.
    * - sending ingresses
      - Only ports 0 and 1 receive frames (``ACTIVE_PORTS``), and only they
        have a source and a buffer manager. Ports 2 and 3 take part as egresses
        only, and their crossbar inputs and requests are tied to zero, which is
        what a buffer manager drives while it receives nothing. Two sources
        are enough for every property, because each compares the copies of one
-       ingress, or two ingresses meeting at one egress.
+       ingress, or two ingresses meeting at one egress. In the buffered model
+       only port 0 sends, and only one frame (``FRAME_LIMIT``), whose results
+       name only egress 1 (``EGRESS_PORTS``). Ports 2 and 3 have no sink
+       there.
    * - CPU port
      - The CPU ingress sends nothing, and the CPU egress is disabled, so no
        copy goes to it.
@@ -1611,7 +2005,8 @@ design as it is.
        the sink takes it from the FIFO without the editor's register.
    * - frame data
      - Only the 4 low data bits of a word are kept, in the sequence number,
-       and every other data bit is written as zero. The RAM models in
+       and every other data bit is written as zero. In the marks model the
+       two top bits of the sequence number carry the marks instead. The RAM models in
        ``dv/formal/ram`` store the sideband and those 4 bits of a data word
        and read zero for the rest, which is exactly what the buffer and egress
        FIFO RAMs would return, because no property reads a word that was not
@@ -1619,8 +2014,10 @@ design as it is.
        frame information, keeps every bit.
    * - RAM depth
      - A RAM deeper than 32 rows keeps 32 rows, addressed modulo 32. In the
-       4-port build that is only the egress FIFO, whose write address steps by
-       one from zero, so this is exact in every proof up to 32 steps deep.
+       4-port build that is only the egress FIFO, whose addresses step by one
+       from zero, so this is exact while the FIFO's RAM holds at most 32
+       words, which every underrun task asserts, and in every proof up to 32
+       steps deep.
    * - arbiter harness
      - Requests, fast requests, releases, egress idle and CPU room are free,
        except for the two rules of ``tg_formal_arb_env`` above.
@@ -1628,9 +2025,13 @@ design as it is.
 Depth and reach
 ^^^^^^^^^^^^^^^
 
-The proofs on the arbiter alone are unbounded. The switch harness keeps only 32
-rows of the egress FIFO and its state is far too large for induction, so its
-proofs are bounded, run with ABC's ``bmc3``.
+The proofs on the arbiter alone are unbounded. The proofs on the switch
+harness are bounded, run with ABC's ``bmc3``, because the attempts above
+found no proof without a depth limit. No switch task of ``make formal`` runs
+past 32 steps, the rows that the RAM models keep, except those of the
+buffered model, which run to 58. That is still exact, because its one frame
+never puts more than 11 words in an egress FIFO, and the underrun tasks assert
+it (``underrun_rows_kept``).
 
 Reset takes the first two cycles and the free-list sweep eight more. A copy on
 the fast path reaches its egress FIFO about ten cycles after its header, and a
@@ -1659,7 +2060,8 @@ case, with every other behaviour of the harness up to the same cycle.
    * - ``whole_stored``
      - 32
      - past the end of the first copy read from the buffer (step 30 with
-       these settings), and the most that the RAM models allow
+       these settings) and a handover (step 28), and the most that the RAM
+       models allow
    * - ``order``
      - 24
      - past the second frame of one ingress and class at one egress (step 21)
@@ -1672,15 +2074,100 @@ case, with every other behaviour of the harness up to the same cycle.
      - 26
      - past the first copy read from the buffer (step 24), whose stream is
        released after a read
+   * - ``underrun_buffered_early``, ``underrun_buffered``
+     - 45, 58
+     - steps 0 to 44 and 45 to 57, past a launch of a copy cut through from
+       the buffer on its prefill (step 51) and the strobe after it
+   * - ``underrun_speed``
+     - 22
+     - past the end of a cut-through copy (step 15) and the step of the
+       counterexample that a speed change between a fast grant and its launch
+       gave before the hold (step 15)
 
-None of the proofs hold a long frame, a full buffer or a long queue, which are
-left to the simulations. This also keeps the underrun check away from copies
-read from the buffer. Such a copy launches before its end only when the frame
-is longer than its prefill count, which the reader sets from the ingress MTU.
-For 25G to 25G the count is three quarters of the MTU in words plus 8, so the
-frame must be over 32 words and takes over 50 cycles to arrive. At 10G, and
-from 25G to 10G, it takes about 40 cycles or more. Every cut-through copy that
-the underrun check sees within 32 steps is therefore on the fast path.
+The depths do not reach every state that the properties are about. Three of
+them matter most.
+
+* The longest frame of the 8-page build is 2,032 bytes, 127 data words behind
+  its header on all 8 pages, and takes about 210 cycles to arrive at 25G. No
+  admitted frame even takes a second page within 32 steps. A frame is
+  admitted from step 10, when the free-list sweep ends, and its sixteenth data
+  word, the first on a second page, comes at step 36 at the earliest. So the
+  page links, the walk of the queues over a freed frame's pages and the
+  writer's freeing of pages behind it are never exercised by ``pages``.
+  They are left to the simulations, where ``tg_page_life_chk`` holds the same
+  assertions.
+* A full buffer is reached in the sense that matters for admission. With an
+  MTU of 1,777 to 2,032 bytes a frame needs all 8 pages, so a frame that
+  arrives while an earlier one holds a page is refused (``reach_full``, step
+  15). A buffer whose 8 pages are all written is not reached, for the reason
+  above.
+* A handover of an egress to a grant held behind its ending copy comes at
+  step 28 in the stored model (``reach_handover_stored``), where every copy
+  is read from the buffer and so may be handed over. So ``whole_stored``, at
+  depth 32, covers a handover. Page life and order in the stored model were
+  tried as well, but ``pages`` there took 153 seconds of CPU time for step 24
+  alone, about twice the step before, so depth 29 was out of reach of the CPU
+  limit. The plain model does not reach a handover within 26 steps
+  (``reach_handover_switch``, a known issue), so ``whole``, ``order``,
+  ``pages`` and ``underrun`` see none. No underrun proof sees a handover,
+  because the buffered model below sends one frame. The arbiter alone
+  reaches a handover at step 7, where exclusive egress and the round bound
+  are proved without a depth limit.
+
+The plain and speed models see no copy read from the buffer that launches
+before its end. Such a copy launches on its prefill count only when the frame
+is longer than that count, which the reader sets from the ingress MTU. For 25G
+to 25G the count is three quarters of the MTU in words plus 8, so the frame
+must be over 32 words and takes over 50 cycles to arrive. From 10G to 10G the
+count is at least 9 words (at an MTU of 129 to 160 bytes), and the shortest
+frame that launches on it has 10 data words, which take about 37 cycles at
+10G after the sweep and the header. With the read, the crossbar and the wait
+for an egress strobe, the launch comes around step 50 (``reach_buffered``
+finds one at step 51). Every cut-through copy that ``underrun`` and
+``underrun_speed`` see is therefore on the fast path.
+
+The buffered model covers the prefill launch. It keeps only what such a copy
+needs: one frame from port 0 for egress 1, every port at 10G and in
+cut-through mode, an MTU of at most 160 bytes, the receive pattern from phase
+0 and egresses that are never idle to the fast path. The transmit phase, the
+frame's start, length, decision and class stay free, so the copy can meet
+every one of the 33 positions of the egress pattern. Because there is no fast
+path, an underrun needs a launch before the end. The depth of 58 reaches the
+launch at step 51 and the strobe after it, which a 10G pattern sends at most
+5 cycles later. Note that a frame can't
+launch on its prefill and then run dry at 10G to 10G within this depth,
+because 9 of its 10 words are in the FIFO at the launch. So the task shows
+that the launch rule, the prefill on the header beat and the egress FIFO work
+together, while the margin of the prefill rule for long frames and shared
+streams rests on the argument in `Prefill`_ and on the simulations
+(``tg_underrun_chk`` in every top-level case).
+
+A single run of ``bmc3`` to step 58 does not fit the CPU limit. In one run of
+this model ABC's own clock read 73 seconds at step 41 and 178 at step 44,
+about 1.35 times more for each step, which puts step 57 past an hour. Checked
+from step 45 on, the same steps take 433 seconds of CPU time, because
+``bmc3`` then solves nothing for the steps before. So
+``underrun_buffered_early`` checks steps 0 to 44 and ``underrun_buffered``
+steps 45 to 57 (``bmc3 -S 45``), which together are a bounded proof to depth
+58. ``reach_buffered`` starts at step 50 in the same way, which is enough for
+a reach.
+
+The model was narrowed step by step to get there. With egresses 1 and 2 and
+a free receive phase, ABC's clock read 292 seconds at step 42 with one frame
+and 176 seconds at step 40 with any number of frames. Where an egress could
+become idle, so that the fast path was explored as well, it read 119 seconds
+at step 23. These runs shared the machine at a load of 15 to 20. ABC's
+PDR on the one-frame model with egresses 1 and 2 and a free receive phase had
+not converged after about 9 minutes of CPU time. Its first pass reached frame
+24, where it timed out on some of the assertions, and the passes after it
+started again from frame 1. Like order, underrun counts words against strobes
+over tens of cycles, which needs an invariant tying the buffer writer, the
+read stream and the egress FIFO together, and we did not write one.
+
+Speed commits at any cycle are taken only by the speed model, whose
+cut-through copies are on the fast path. With ``FREE_SPEED`` the buffered
+model would let the frame arrive at 25G and raise its prefill, which needs
+over 33 words, so it was not tried.
 
 A bounded proof says little if its cases never happen within the depth. Each
 reach task keeps one assertion that states the opposite of a case, and passes
@@ -1705,69 +2192,177 @@ only when it fails within the depth:
    * - ``reach_quiet``
      - an ingress that has used pages goes quiet for 8 cycles, so the leak
        check applies
+   * - ``reach_full``
+     - a frame is refused because earlier frames hold the pages it needs
+   * - ``reach_buffered``
+     - in the buffered model, a copy read from the buffer launches on its
+       prefill, before its end
+   * - ``reach_handover_stored``
+     - with every port at 25G and in store-and-forward mode, an egress
+       granted behind an ending copy is handed over at its release
+   * - ``reach_handover_switch``
+     - on the plain model, an egress granted behind an ending copy is
+       handed over at its release (not reached within 26 steps, a known
+       issue)
    * - ``reach_passes``
      - on the arbiter alone, the egress of a ready reservation is granted to
        other ingresses three times, so the egress share of the round bound
        counts real passes
+   * - ``reach_claims``
+     - on the arbiter alone, an aged CPU copy waits while two other ingresses
+       claim the CPU egress, so the claim share of the CPU bound counts real
+       claims
 
 Results
 ^^^^^^^
 
-These are the results of the last run of ``make formal FORMAL_JOBS=3`` on
-this tree. It took 6 minutes 33 seconds of wall time, three tasks at a time,
-on the shared 8-core machine with a load of about 11 to 16. Its memory was not
-measured. The time of each task is the proof run's own, without the shared
-preparation of the switch harness's models.
+These are the results of the last run of ``make formal FORMAL_JOBS=2`` on this
+tree, on the shared 8-core machine at a load of about 30 from other work. It
+took about 61 minutes of wall time, two tasks at a time, and failed on
+``underrun_speed``, which ran into the CPU limit at depth 24. Its row is from
+a run of that task alone at depth 22 after it. The three tasks of the
+buffered model were added while the run was going and were run by name
+beside it (``run_formal.py underrun_buffered_early underrun_buffered
+reach_buffered``). Every task stays within the CPU limit of 900 seconds
+(``FORMAL_CPU_LIMIT``), and the wall limit is three times that. The figures
+are what ``run_formal.py`` reports for each task's proof run, without the
+shared preparation of the switch harness's models. At this load CPU times come
+out well above those of an idle machine (``whole`` took 473 seconds against
+182 in an earlier run at a lighter load). The tasks add up to about 4,250
+seconds of CPU time here, so on 8 idle cores with three tasks at a time the
+target should take well under the half hour that CI allows it, but that run
+was not timed.
+
+The claim of the CPU egress came after that run. Its tasks and the other
+arbiter tasks were then run again alone on the arbiter with the claim, two at
+a time: ``exclusive``, ``round`` and ``round_egress`` proved, ``round_cpu``
+proved in 11 seconds, ``reach_passes`` and ``reach_handover`` reached at steps
+21 and 7, and ``reach_claims`` reached at step 14 in 28 seconds. Of the switch
+tasks only ``underrun`` (bounded to depth 22, 386 seconds) and ``env`` (bounded
+to depth 26, 73 seconds) were run again, because a stream to the CPU now takes
+its turn at the crossbar input. The other switch tasks were not run again.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 58 20
+   :widths: 22 42 12 12 12
 
    * - task
      - result
-     - time (s)
-   * - ``exclusive``
-     - proved (PDR, arbiter alone)
-     - 22
-   * - ``round``
-     - proved (induction, arbiter alone)
-     - 14
-   * - ``round_egress``
-     - proved (induction to depth 4, arbiter alone)
-     - 31
-   * - ``pages``
-     - bounded to depth 26, no failure
-     - 57
-   * - ``env``
-     - bounded to depth 26, no failure
-     - 36
-   * - ``whole``
-     - bounded to depth 22, no failure
-     - 182
+     - CPU (s)
+     - wall (s)
+     - memory (MB)
    * - ``whole_stored``
-     - bounded to depth 32, no failure
-     - 170
-   * - ``order``
-     - bounded to depth 24, no failure
-     - 202
+     - bounded to depth 32
+     - 496
+     - 869
+     - 806
+   * - ``whole``
+     - bounded to depth 22
+     - 473
+     - 821
+     - 812
    * - ``underrun``
-     - bounded to depth 22, no failure
-     - 157
-   * - ``reach_stored``
-     - reached at step 24
-     - 46
+     - bounded to depth 22
+     - 501
+     - 875
+     - 772
+   * - ``underrun_buffered``
+     - bounded to depth 58 (steps 45 to 57), run by name
+     - 433
+     - 753
+     - 395
+   * - ``underrun_buffered_early``
+     - bounded to depth 45, run by name
+     - 77
+     - 139
+     - 397
+   * - ``underrun_speed``
+     - bounded to depth 22, run by name after the failure at depth 24 (950 seconds of CPU time)
+     - 480
+     - 616
+     - 775
+   * - ``order``
+     - bounded to depth 24
+     - 367
+     - 578
+     - 801
+   * - ``pages``
+     - bounded to depth 26
+     - 205
+     - 364
+     - 788
+   * - ``env``
+     - bounded to depth 26
+     - 80
+     - 160
+     - 770
+   * - ``exclusive``
+     - proved
+     - 114
+     - 239
+     - 111
+   * - ``round``
+     - proved
+     - 23
+     - 58
+     - 97
+   * - ``round_egress``
+     - proved
+     - 87
+     - 172
+     - 97
    * - ``reach_stored_end``
      - reached at step 30
-     - 53
+     - 81
+     - 152
+     - 772
+   * - ``reach_handover_stored``
+     - reached at step 28
+     - 135
+     - 259
+     - 781
+   * - ``reach_buffered``
+     - reached at step 51, run by name
+     - 167
+     - 305
+     - 399
+   * - ``reach_stored``
+     - reached at step 24
+     - 63
+     - 126
+     - 772
    * - ``reach_second``
      - reached at step 21
-     - 53
+     - 84
+     - 163
+     - 796
    * - ``reach_cut_end``
      - reached at step 15
-     - 41
+     - 63
+     - 122
+     - 775
    * - ``reach_quiet``
      - reached at step 23
-     - 38
+     - 62
+     - 119
+     - 774
+   * - ``reach_full``
+     - reached at step 15
+     - 59
+     - 112
+     - 776
+   * - ``reach_handover_switch``
+     - not reached within depth 26, a known issue
+     - 121
+     - 194
+     - 775
    * - ``reach_passes``
-     - reached at step 21, in a later run of the arbiter tasks alone
-     - 26
+     - reached at step 21
+     - 59
+     - 116
+     - 284
+   * - ``reach_handover``
+     - reached at step 7
+     - 20
+     - 40
+     - 109

@@ -9,8 +9,7 @@ reason for none. Rows 1 to 11 were found on the plan before design work. Rows
 12 to 17 are further cases, and row 16 replaces the fix of row 8. Rows 18 to
 30 come from a review of the one-step correction at 25G and of the launch rule
 it changed, worked through from the specification and the design notes alone.
-Rows 26 and 28 are not fixed in the design yet, and each is also in the
-README's known issues.
+Rows 26 and 28 were later settled at the pins, each with its case.
 
 Each later review read only the requirements, the interface specification,
 the design notes and, for the last three, the README, and was worked through
@@ -27,17 +26,33 @@ by someone who had no part in the change.
   ready flag and reserved multicast set. Rows 38 and 41 did not hold against
   the design, as directed tests showed. Rows 42 and 44 are fixed in the
   documents, row 43 by the handover that rows 49 to 53 cover, and rows 39 and
-  40 only for a speed change made before a copy's read begins.
+  40 by the speed-change mechanism of the design notes.
 * Rows 45 to 48 cover the lane-0 start of PTP messages over Ethernet at 25G,
   the lane-8 start of stored messages over UDP, the mended latency budget and
-  the interface's transmit settings boundary. None of them is fixed.
+  the interface's transmit settings boundary. Row 45 does not hold against
+  the design, as cases at every receive phase showed, row 46 is fixed by the
+  speed-change mechanism, and row 47 is mended in the design notes.
 * Rows 49 to 53 cover the handover of an egress between sources and the early
   return of an ending stream's read rate. Row 49 does not hold against the
-  reader and row 53 is mended in the README. Rows 50 to 52 are not fixed.
+  reader, row 50 is fixed in the interface and the design, rows 51 and 52 are
+  mended in the documents, and row 53 is mended in the README.
 
 A row names its covering test once that test exists in the repository, taken
 from what the test itself says it checks. Until then it says that the case is
 not covered yet. Whether a named test passes is reported by ``make test``.
+
+Rows 54 to 63 come from a review of the interface specification for requests
+that meet on one address or resource with no stated outcome, and of port stops
+in mid-traffic, worked from the specification alone. Rows 54 to 57, 61 and 62
+are fixed in the interface, and row 61 in the design as well. Rows 58
+and 60 are stated as free order. Row 59 is fixed in the interface and the
+design, and row 63 is fixed in the buffer manager. Row 64 was found later by
+reading the design's two speed checks of the fast path against the
+interface's rule, and is fixed in the design.
+
+Rows 65 to 68 were found by reading the design after the fix of row 39 and
+the port-stop rules. Rows 65, 66 and 68 are fixed, and row 67 does not hold
+against the design.
 
 .. list-table::
    :header-rows: 1
@@ -127,8 +142,7 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        decision, delayed market data (row 16) and was removed. At 10G such
        frames forward early again, and copies outside the final map are
        stomped and counted as ``CNT_DECISION_STOMP``.
-     - top-level case ``early_group_10g`` (the stomp counter disagrees with
-       the model, listed in ``dv/known_issues.txt``)
+     - top-level case ``early_group_10g``
    * - 9
      - Port soft reset was a shadowed setting taken at a frame boundary. It
        could start mid-transfer, strand credits and hold the source's crossbar
@@ -303,9 +317,12 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        below the deficit plus 5 if the next bypass copy starts at its launch
        strobe. Either the gap rule or the launch cycle gives way.
      - medium
-     - None yet. The launch rule must either count such an egress as busy or
-       state the slip.
-     - top-level case ``launch_deficit_10g`` (the design queues the copy)
+     - The interface counts such an egress as busy. For a /T/ in lanes 13 to
+       15 the strobe after the one that takes it decides whether the egress
+       is idle by ``D - 2``, so the copy is read from the buffer and the gap
+       rule holds. No copy slips its launch cycle.
+     - top-level case ``launch_deficit_10g`` (the /T/ swept over every lane
+       and strobe around the launch strobe)
    * - 27
      - A fast-path copy whose bad FCS is known before its /S/ (a 64-byte bad
        frame at 25G has its verdict by cycle 11 and leaves at 15 or 16) reads
@@ -323,9 +340,15 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        correctionField has no slack at some strobe phases, and the worst phase
        is found by the tests rather than derived.
      - medium
-     - None yet beyond the launch at cycle 15 of row 21.
+     - The interface keeps the 25G launch at cycle 15 and a correct
+       correctionField and checksum at every phase. The design notes now
+       derive the binding phase: the old UDP field reaches the editor by
+       ``t+1`` for /S/ at ``t`` = 15 or 16, so the checksum is ready by
+       ``t+3``, and a 25G pattern never has three strobes in a row, so the
+       third payload word is due no sooner than ``t+3``. The tagged
+       correctionField over Ethernet is ready by ``t+2`` and due no sooner.
      - top-level cases ``ptp_timestamp`` and ``latency_sweep`` over all 33
-       strobe phases
+       strobe phases, and ``ptp_stored_udp_25g``
    * - 29
      - A ``COMMIT`` of transmit settings shortly before a copy's /S/ has no
        defined outcome: the hold, the lane and the transmit compensation are
@@ -335,10 +358,17 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        before the /S/ strobe. The egress keeps the sets of the last four
        cycles, and the editor takes the one that the strobe selects. The frame
        end and any word with PTP fields wait until that set is known (see
-       *Transmit settings* in the design notes). Two exceptions are known
-       issues.
+       *Transmit settings* in the design notes). A runt with one word gone
+       ahead lets its end go in the cycle of its /S/ strobe. A runt with none
+       is offered to the framer, in every cycle, as its first word for the set
+       that a strobe in the next cycle would select, and the framer takes the
+       offer only at the strobe that takes /S/. After a speed change the
+       editor takes no set early until an /S/ strobe has followed the first
+       gap in which the PCS may switch pattern, and frames read from the
+       buffer start in lane 8 until then.
      - top-level cases ``tx_commit_stored``, ``tx_commit_boundary``,
-       ``tx_commit_sweep`` and ``tx_commit_comp``
+       ``tx_commit_sweep``, ``tx_commit_comp``, ``tx_settings_short_runt``,
+       ``tx_settings_runt_sweep`` and ``tx_settings_speed_change``
    * - 30
      - The requirement that all copies of a multicast frame to idle egresses
        leave in one cycle is narrowed in the interface to egresses of one
@@ -526,14 +556,18 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        copy granted before the ``COMMIT`` can meet this, and chaining carries
        it to copies taken hundreds of cycles later.
      - high
-     - Fixed for chained copies. The reader offers no chained copy on a stream
-       whose egresses have changed speed since its start, so the next head
-       needs a grant at the new speed. A ``COMMIT`` landing while a copy is
-       already read is still open and listed in the known issues.
-     - top-level case ``egress_speed_up_chain``, in which the checker's
-       ``a_chain_same_speed`` fired before the fix (the copy, at an MTU of
-       1,518 bytes, did not run dry), and ``egress_speed_up_read`` for the
-       open form (fails)
+     - Fixed. The reader offers no chained copy on a stream whose egresses
+       have changed speed since its grant, and takes that speed from the
+       grant, so a ``COMMIT`` between the arbiter's and the reader's sample no
+       longer splits them. A stream whose egress is raised after its grant
+       sends a raised prefill (``k`` = 53/64 or 10/16, for three streams and
+       a full bypass) on every beat, and the egress launches on the larger of
+       the header's and the newest beat's, or on the largest raised figure or
+       the end after its own speed rises (rows 65 and 68).
+     - top-level cases ``egress_speed_up_chain`` (``a_chain_same_speed`` fired
+       before the chain fix), ``egress_speed_up_read`` (underran before the
+       raised prefill) and ``raised_prefill_jumbo``, with ``a_no_underrun``,
+       ``a_raised_prefill`` and ``a_stored_start_prefill``
    * - 40
      - A 10G ingress stores a 9,216-byte frame for a 25G egress (10G to 25G is
        stored first, prefill 261 words from k = 7). A ``COMMIT`` then sets the
@@ -547,11 +581,14 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - high
      - Fixed. The prefill takes the ingress side of k from the faster of the
        speed at the frame's SOF and the speed committed when the copy's read
-       begins. A ``COMMIT`` landing while the copy is already read is still
-       open and listed in the known issues.
-     - top-level case ``ingress_speed_up_read`` (underran at a 10G egress
-       before the fix), and ``ingress_speed_up_during_read`` for the open
-       form (fails)
+       begins. For a ``COMMIT`` that lands while the copy is already read, the
+       port takes no fast path for 4,096 cycles from the SOF of its first
+       frame at 25G after one at 10G, so the older copies are read with no
+       bypass beside them.
+     - top-level cases ``ingress_speed_up_read`` (underran at a 10G egress
+       before the first fix) and ``ingress_speed_up_during_read`` (underran
+       before the window), with ``a_no_underrun`` and
+       ``a_no_fast_after_rise``
    * - 41
      - Ingress 3 chains 64-byte copies to 10G egress 7 when port 7 is put in
        soft reset for 20 cycles. The conditions for a chain do not include
@@ -635,11 +672,15 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        at 13 was seen only with /S/ at 16, which is what runs that tie the
        receive phase to the transmit phase would show.
      - medium
-     - Not fixed. The budget must show that a header at 13 comes only with
-       /S/ at 16, or the runt's word 0 needs one more cycle.
-     - not covered yet. ``runt_phases_25g`` runs every transmit phase, and
-       the documents do not say that it also moves the receive phase
-       against it
+     - Does not hold against the design. Runts of 40 bytes at every one of
+       the 33 receive phases, in both lanes and at every transmit phase that
+       each receive phase reaches, leave whole and stomped on their launch
+       cycle, so a header at 13 comes only with /S/ at 16, as the budget
+       says. The design is unchanged.
+     - top-level cases ``runt_rx_phases_25g``, ``runt_rx_phases_25g_b``,
+       ``runt_rx_phases_25g_c`` and ``runt_rx_phases_25g_d`` (eight receive
+       phases each) and ``runt_phases_25g`` (four more, and every kind of
+       runt)
    * - 46
      - A 10G ingress with ``V1`` = 4 (so ``D`` = 7) sends a good 64-byte
        frame to idle 10G egress 5, and the copy is granted on the fast path.
@@ -660,11 +701,16 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        the README says that the design takes the transmit settings with the
        copy's header (cycle 10 here), so it takes the new speed as well.
      - high
-     - Not fixed. A copy must leave at the egress speed it was granted or
-       read at, so a speed change applies only to copies granted after it,
-       or the speed is left out of the set taken at ``t - 4``.
-     - not covered yet (``tx_commit_sweep`` changes the trailer mode and the
-       PTP correction only)
+     - Fixed. The transmit model changes pattern no sooner than ``w + 7`` and
+       only between frames, so a copy's speed is fixed at its /S/. A
+       fast-path copy of a 10G frame whose egress is committed to 25G from
+       ``D`` to ``L - 1`` is held at its launch cycle and started like a
+       buffered copy once 448 words of it or its end are in the FIFO, and
+       counted in ``CNT_SPEED_HOLD``. A buffered copy launches on the prefill
+       of the speed it leaves at (row 39).
+     - top-level case ``egress_speed_up_fast`` (the ``COMMIT`` at every
+       second cycle from 8 before SOF to 22 after, 64 and 1,518-byte
+       frames), with ``a_bypass_start_speed`` and ``a_stored_start_full``
    * - 47
      - The transparent clock section gives the late sum's correctionField as
        ready two cycles after the old field reaches the editor. The 25G table
@@ -679,10 +725,13 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        is a cycle too large whenever the old field comes less than two
        cycles after /S/.
      - low
-     - Not fixed. The text must give the correctionField of the late sum as
-       ready two cycles after the old field and no sooner than two after /S/,
-       as the table has it.
-     - not covered yet (``ptp_timestamp`` checks the values, not the cycles)
+     - The transparent clock section now gives the correctionField of the
+       late sum as ready two cycles after the old field reaches the editor and
+       no sooner than two cycles after /S/, as the table does.
+     - editor unit test, whose transparent clock trials require the late
+       sum's correctionField in ``max(c + 2, t + 2)`` and its checksum in
+       ``max(c + 2, t + 3)`` for old values at ``c`` and /S/ at ``t``, and
+       top-level case ``ptp_timestamp`` for the values
    * - 48
      - Row 20 gives its fix as a burst of 64-byte Syncs leaving exactly as a
        burst of plain frames does, and names ``ptp_sync_rate`` as still
@@ -743,11 +792,20 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        transfer does not hold it. A soft reset of ingress 2 between the held
        grant and the go has no stated outcome either.
      - medium
-     - Not fixed. A stop of either port must cancel a next connection
-       (its copy dropped and counted as ``CNT_DROP_DISABLED``), or the
-       interface must count a held grant as a transfer in progress that the
-       egress discards also after a restart.
-     - not covered yet
+     - The interface gives every copy of a stopped egress one outcome and one
+       count, and counts a held grant, a chained copy and the egress FIFO as
+       transfers granted before the stop, which the egress discards also
+       after the restart and counts in ``CNT_DROP_STOPPED`` of the port. The
+       arbiter marks a connection in place while its egress is stopped,
+       keeps the mark through the handover until the egress is idle, and
+       takes no next grant or chained copy for a marked egress, so F is
+       discarded and nothing granted after the restart waits behind it. A
+       frame cut by the stop counts as stomped. A soft reset of ingress 2
+       leaves F granted, so F is sent, stomped if its frame was still
+       arriving, as the interface now states.
+     - top-level cases ``stop_egress_phases`` (ten stops and soft resets of
+       a 10G egress during handovers, chained reads and a full FIFO, every
+       copy counted), ``chain_port_stop`` and ``reset_queued_copies``
    * - 51
      - The interface gives ``X`` as 1,511 cycles and the 32-port bound as
        8,453,632 cycles, but a held grant waits for the copy ahead before
@@ -760,9 +818,12 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        build. The design notes say that the formula was not worked out
        again, but the interface states the old figures as the bound.
      - low
-     - Not fixed. ``X`` in the interface must include the wait of a held
-       grant, and the figures must be worked out from it.
-     - not covered yet (the bound checker asserts the counts of rounds and
+     - Fixed in the documents. ``X`` now includes the held grant's wait of
+       four words at the slowest share, 163 words at 0.105 words a cycle or
+       1,549 cycles, and the bound is 8,536,320, 283,584 and 78,016 cycles in
+       the 32, 8 and 4-port builds.
+     - top-level cases ``head_wait_round`` and ``head_wait_directed`` against
+       the new figure (the bound checker asserts the counts of rounds and
        grants, not the cycles)
    * - 52
      - The two sections disagree on when a stream releases. The chained
@@ -776,10 +837,13 @@ not covered yet. Whether a named test passes is reported by ``make test``.
        end. The example (last read by cycle 13, release in 15) follows the
        handover section.
      - low
-     - Not fixed. The chained reads section must give the release with the
-       end beat, and ``X`` must be argued for that cycle (the wire still
-       sets it when the stream is faster than the egress).
-     - not covered yet
+     - Fixed in the documents. Both sections and the interface give the
+       release in the cycle the end beat enters the crossbar, and ``X`` is
+       argued for that cycle: the words still in the prefetch FIFO leave at
+       the same share as the reads, and the wire sets the pace only when the
+       stream is faster than its egress.
+     - top-level cases ``head_wait_round`` and ``head_wait_directed`` (the
+       bound in cycles), not the release cycle itself, which is internal
    * - 53
      - The README's results give ``uniform_random_sustained`` as 20,000 of
        20,000 frames delivered, while its known issues still list the same
@@ -791,6 +855,226 @@ not covered yet. Whether a named test passes is reported by ``make test``.
      - The README gives the result of the CI run and the known issue is
        gone.
      - top-level case ``uniform_random_sustained``
+   * - 54
+     - Egress 7 runs at 10G and is fed 64-byte copies by one 25G ingress,
+       whose stream chains each head as it becomes eligible, so the egress
+       FIFO holds several copies when the egress is soft-reset. The copies
+       in the FIFO, and the one granted but not yet read, are discarded at
+       the egress, while only copies still in a queue count as
+       ``CNT_DROP_DISABLED``. The loss table gave that counter for both, the
+       port-stop section for the second alone, so the counters could not
+       account for every copy that did not leave.
+     - medium
+     - Every copy for a stopped egress has one outcome and one counter in
+       *Port enable and soft reset*: left whole, cut short and stomped,
+       discarded at the egress and counted there, or dropped at its queue
+       head and counted at its ingress. A testbench checks the sum, since
+       the split between the last two is not seen at the pins. The design
+       meets it with a discard counter of the egress's own and the stomped
+       count of a frame cut short. Without them, copies discarded at the
+       egress were counted nowhere and cut frames were not counted as sent.
+     - top-level cases ``stop_handover``, ``stop_chain`` and
+       ``stop_fifo_full``, which check that every copy is seen on the wire or
+       counted once, at every phase of a handover, a chained read and a full
+       egress FIFO (8 ports)
+   * - 55
+     - Ingress 0 reads a 1,518-byte copy to 10G egress 6, whose FIFO is
+       full, and is disabled while the read runs. The documents said that a
+       stopped port is granted no new transfer and that its queued copies are
+       dropped, but not what becomes of a copy already being read, or held as
+       the next copy of a busy egress, so neither whole delivery nor a cut
+       could be checked.
+     - medium
+     - A copy whose read was granted before its ingress stopped is sent as
+       granted, whole when its frame had ended good and stomped when the
+       frame was still arriving.
+     - top-level cases ``stop_handover`` (current and next source stopped),
+       ``stop_chain`` and ``stop_fifo_full`` (ingress stopped)
+   * - 56
+     - Software writes ``TBL_CMD`` and reads ``TBL_STATUS`` in the next
+       access. The interface said that the status is busy until the change is
+       in every copy, but not from which cycle, so a read that still showed
+       the done and status of the command before would pass for the new
+       command's result.
+     - low
+     - The commands section now says that a read issued after the write
+       response shows the new command as busy or done with its own status.
+     - top-level case ``table_status_edge``
+   * - 57
+     - An insert is busy and software writes ``TBL_INDEX`` before it ends.
+       The command writes its result back into the same register, and no
+       outcome was given for the two writes.
+     - low
+     - The argument registers take the software write at once, and the
+       registers that the command writes back hold its result once it is
+       done.
+     - top-level case ``table_status_edge``
+   * - 58
+     - A 1PPS edge arrives between the reads of ``TB_PPS_SEC_LO`` and
+       ``TB_PPS_NS``. Each register is read on its own and a later edge
+       overwrites the capture, so the seconds of one capture can be read with
+       the nanoseconds of the next, and nothing said so.
+     - low
+     - Stated as free order in *Requests that meet*, with the reads made
+       within a second of the edge that set capture valid seeing one capture.
+     - top-level case ``pps_capture_reads`` (each read against the model's
+       capture of its own cycle, with edges 29 cycles apart across a seconds
+       change)
+   * - 59
+     - The CPU keeps ``tready`` high, and ingress 0 sends 1,518-byte copies to
+       three 10G egresses at 85% of its line rate with a copy for the CPU
+       every third frame. The interface gives copies to the CPU egress no
+       service bound at all, only that a CPU that holds ``tready`` low can
+       hold them, so a copy for a CPU that reads at full rate may wait behind
+       its ingress's other copies for as long as they keep its streams busy.
+     - medium
+     - Fixed. A CPU copy that has waited ``A`` cycles claims the CPU egress,
+       one ingress at a time in turn. While the claim stands no other ingress
+       asks for the CPU egress, and while the frame fits the FIFO its ingress
+       keeps a read stream and 10G of budget for it. A CPU stream is charged
+       10G and takes its turn at the crossbar input. The interface states the
+       bound for a CPU that holds ``tready`` high (39,746 cycles in the
+       8-port build).
+     - top-level case ``cpu_service_bound`` (worst wait against the stated
+       bound), arbiter unit test ``cpu_claim``, proof task ``round_cpu``
+   * - 60
+     - A 10G frame to an unknown unicast DA floods, and software clears
+       ``uc_miss_flood`` in the cycles between its early decision (cycle 7 to
+       9) and its final one. The settings section says only that a global
+       setting applies to frames whose decision comes after the write, and a
+       10G frame has two decisions, so whether its launched copies leave
+       whole or stomped was not given.
+     - low
+     - Stated as free order in *Requests that meet*, with the outcome of any
+       other difference between the two decisions.
+     - top-level case ``forward_ctrl_decisions`` (the write at 30 cycles
+       around the decisions, each frame left by one pairing and the stomps
+       seen equal to ``CNT_DECISION_STOMP``)
+   * - 61
+     - ``DEVICE_ID`` is rewritten while a 1,518-byte copy waits at a busy 10G
+       egress with the trailer on. The settings section says only that a
+       global setting applies to frames whose decision, admission or
+       departure comes after the write, without saying which of the three
+       counts for the trailer or in which cycle, so the device byte of a
+       copy that waited across the write could not be predicted.
+     - low
+     - A trailer takes ``DEVICE_ID`` with the transmit settings, from cycle
+       ``t - 4`` of the copy's /S/ strobe. The value rides in the egress's
+       history of transmit sets and is written into the trailer when the
+       editor edits the frame's end.
+     - top-level case ``device_id_departure`` (stored and fast-path copies,
+       a write every 37 cycles or so)
+   * - 62
+     - Port 1 is soft-reset and restarted by a write whose response comes in
+       cycle 27,511, the restart cycle ``r`` of *Port enable and soft reset*,
+       from which the port was to run in the next cycle. A 128-byte frame
+       whose /S/ reaches port 1 in cycle 27,511 itself is received, counted
+       and sent.
+     - low
+     - The rule was a cycle off. The port runs again from ``r`` itself, so a
+       frame whose /S/ is in ``r`` is received.
+     - top-level case ``stop_handover``, whose first probe after each restart
+       reaches the port in ``r`` or ``r + 1``
+   * - 63
+     - Ingress 3 at 25G feeds 10G egress 7 with back-to-back 64-byte frames,
+       read as one chained stream, and is disabled 50 cycles into the burst
+       for 16 cycles. The arbiter's checker finds a stream of ingress 3
+       released while busy (``a_release_of_busy_stream``) about 15 cycles
+       after the stop, and the run ends there, on the current RTL and on
+       the RTL with the port-stop counters alike. The egress stopped at 28
+       to 33 phases of the same burst, and the ingress at 4 or 5 earlier
+       ones, gave no such failure.
+     - high
+     - Fixed. A grant whose head was dropped at the stop started an empty
+       stream, which was released in the cycle after the grant, while the
+       arbiter's request register could still hold the dropped head. An
+       empty stream is now released no sooner than two cycles after its
+       grant.
+     - top-level case ``stop_chain``
+   * - 64
+     - A 10G frame from port 0 goes to port 2 at 25G, with ``D = 7``. A
+       ``COMMIT`` in write cycle -2 raises port 0 to 25G, a shadow write
+       lowers port 2 to 10G, and a ``COMMIT`` in write cycle 4 puts it in the
+       committed set from cycle 6. The buffer manager compares the egress
+       speed of ``D - 1`` with the frame's and the arbiter the two ports'
+       speeds of ``D - 2`` with each other, so both pass and the copy is
+       granted on the fast path. The interface reads it from the buffer,
+       because port 0 was not at the frame's speed in ``D - 2``.
+     - low
+     - Fixed. The buffer manager also asks that its own port's committed
+       speed of ``D - 2`` is the frame's, so the checks together give the
+       interface's rule.
+     - top-level case ``fast_path_speed_commit`` (the three writes swept
+       around the frame, and every copy read from the buffer held to its
+       prefill and, below the prefill, to its end). On the RTL before the
+       fix, a run of the case with a wider sweep (offsets -5 to 4) put two
+       trials in the window, which left 16 cycles after their /S/ and
+       failed those checks. Buffer manager unit test (no fast request while
+       the port's speed of the cycle before differs from the frame's)
+   * - 65
+     - Ingress 0 at 25G stores a 9,216-byte frame (MTU 9,216) for 10G egress
+       1, whose copy is granted at 10G. Egress 1 is committed to 25G soon
+       after, and two 2,000-byte copies to 10G egresses 2 and 3 start as the
+       copy's prefill comes in, while 65-byte frames to idle egresses fill
+       the bypass. The raised prefill with ``k`` = 14 is 513 words, so the
+       copy is launched at the 448-word cap. It drains 577 words in about
+       952 cycles at 25G while about 100 more arrive at 0.105 words a cycle,
+       so it runs dry some 30 words before its end. Found by reading the
+       design, and the case was not run on the RTL before the fix.
+     - high
+     - Fixed. The raised row of a 25G ingress counts in sixty-fourths
+       (``k`` = 53) with a cap of 488 words, so the copy waits for 486 words
+       at MTU 9,216, which the 512-word egress FIFO reaches. After a rise of
+       its speed the egress asks for 488 words or the end (row 68). No copy
+       is dropped for a raise.
+     - top-level case ``raised_prefill_jumbo`` (five rounds that move the
+       start of the other two copies in 50-cycle steps across the copy's
+       launch, with ``a_no_underrun`` and ``a_stored_start_raised``, and a
+       check that the copy leaves whole at 25G with both other copies
+       leaving during its time on the wire in at least three rounds)
+   * - 66
+     - The CPU port is disabled or soft-reset while a stored copy from
+       ingress 0 is on its way into the CPU egress. The copy is dropped and
+       none of the counters of its ingress or of the CPU port changes, so a
+       testbench cannot account for every copy to the CPU.
+     - low
+     - Fixed. The CPU egress counts such a copy in ``CNT_DROP_STOPPED`` of
+       the CPU port, once, whether its header came while the port was
+       stopped or the stop cut it. Copies still queued count in
+       ``CNT_DROP_DISABLED`` of their ingress as for an Ethernet port.
+     - top-level case ``cpu_stop_drops`` (every copy to the CPU delivered or
+       counted once) and the CPU port unit test
+   * - 67
+     - A 10G stream keeps its 4 budget units when its egress is raised to
+       25G, so the ingress may run a stream that is really at 25G beside two
+       more at 10G, 18 units by rate.
+     - medium
+     - Does not hold against the design. The reader takes the stream's
+       prefill again on the raise (row 39), and the ingress side is taken
+       again at each read and by the fast-path pause after an ingress rise
+       (row 40). The arbiter keeps the budget, because the prefill rule counts
+       the streams that share the crossbar input round-robin, and the budget
+       still bounds their number. A 25G stream is granted beside the raised
+       one only when no third stream runs, the 10G streams keep their third
+       of the cycles, and the raised stream has its raised prefill. The
+       design notes give the argument.
+     - top-level cases ``raised_prefill_jumbo``, which runs the raised stream
+       beside two 10G streams, and ``speed_sweep_egress``, with
+       ``a_no_underrun`` on every egress and ``a_raised_prefill``
+   * - 68
+     - A 9,216-byte copy from a 25G ingress waits at 10G egress 1 for its
+       prefill of 369 words beside two other streams and a full bypass, and
+       has 368 words in. Egress 1 is raised to 25G, and the beat already on
+       its way brings it to 369 within the 16 guard cycles. The stream,
+       which gets about one cycle in ten, sends its next beat, the first
+       with the raised figure of 486, after the guard has ended, so the copy
+       is launched on the old figure and runs dry.
+     - high
+     - Fixed. After a rise the egress asks for 488 words or the end for 16
+       cycles and then until a beat is written, which the reader sent after
+       it saw the rise.
+     - ``a_stored_start_raised`` in every top-level case. Found by reading
+       the design, and no case is built to hit the window.
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a

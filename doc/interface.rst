@@ -264,7 +264,8 @@ The transmit strobes of every port running at one speed must be phase-aligned
 (the same reference cycle, so the same strobe in every cycle). The 10G and 25G
 patterns may have any phase against each other. The receive valid of each port
 follows the same pattern for its speed, at any phase. When a port changes
-speed its models change pattern at a frame gap.
+speed its models change pattern at a frame gap, at the cycles that `Speed
+changes`_ gives.
 
 Receive
 ~~~~~~~
@@ -343,7 +344,11 @@ and in these cases, where /S/ goes to lane 8 although lane 0 would do:
 * a frame read from the buffer starts in lane 0 only once its first word is
   in the framer;
 * a runt read from the buffer whose end reaches the editor, with fewer than
-  48 bytes passed on, before its /S/ has left may start in lane 8.
+  48 bytes passed on, before its /S/ has left may start in lane 8;
+* a frame read from the buffer may start in lane 8 from the cycle in which a
+  new speed of its port is committed up to and including the first /S/
+  strobe, five or more cycles after that cycle, that does not share its word
+  with the /T/ of the frame before.
 
 For example, with ``d = 0`` and a frame whose /T/ is in lane 3, the shortest
 gap that meets the first rule and puts /S/ in lane 8 is 5 bytes, and ``d``
@@ -352,8 +357,9 @@ becomes 7. The next gap must then be at least 12 bytes.
 A frame that ends in error is stomped. It is sent whole, with every bit of its
 FCS inverted, /E/ in the lane that follows the last FCS byte and /T/ in the
 lane after that. A receiver sees a code error and an FCS error. A frame that
-must end before all its bytes are sent (when its egress stops, for instance)
-ends with /E/ in lane 0 and /T/ in lane 1 of the next word. Bad received frames,
+must end before all its bytes are sent (when its egress stops, see `Port
+enable and soft reset`_) ends with /E/ in lane 0 and /T/ in lane 1 of the next
+word. Bad received frames,
 copies stomped by a late forwarding decision and copies whose ingress port
 entered soft reset during the frame all leave this way.
 
@@ -365,7 +371,7 @@ A copy granted on the fast path, which goes through the bypass, leaves with /S/
 in the first strobe cycle of the egress at or after cycle ``L``, where ``L`` is
 12 for a 10G ingress and 15 for a 25G ingress. A copy read from the buffer,
 whether cut through while the frame is still arriving or stored whole, leaves
-once at least its prefill threshold (at most 448 words, header included) or its
+once at least its prefill threshold (at most 486 words, header included) or its
 end are in the egress FIFO, so its departure cycle is not fixed. With PTP
 correction on at the egress, such a copy also waits until the egress holds its
 old correctionField, or has seen enough of its first 64 bytes (or its end) to
@@ -395,12 +401,18 @@ cut through to a 10G egress.
 The prefill threshold ``P`` of a copy read from the buffer is set from the MTU
 of its ingress port as taken at the frame's SOF and from the two port speeds,
 with no regard to the frame's own length. The ingress speed is 25G if the port
-ran at 25G at the frame's SOF or is committed to 25G when the copy's read
-begins, and the egress speed is the one committed when the copy's read
-begins::
+received the frame at 25G or is committed to 25G when the copy's read begins.
+The egress speed is the speed the copy leaves at (see `Speed changes`_). A
+copy whose egress is committed to 25G after its read began, and was committed
+to 10G when it began, takes the raised row of the table::
 
   W = (MTU + 31) >> 4
   P = min(W, ((W * k + 15) >> 4) + 8, 448)
+
+The raised row of a 25G ingress is the exception. It counts in sixty-fourths
+and has a cap of its own, which the egress FIFO can still hold::
+
+  P = min(W, ((W * 53 + 63) >> 6) + 8, 488)
 
 .. list-table::
    :header-rows: 1
@@ -425,6 +437,14 @@ begins::
      - 1
      - 14
      - 45
+   * - 25G to 10G raised to 25G
+     - 53 / 64
+     - 88
+     - 486
+   * - 10G to 10G raised to 25G
+     - 10
+     - 68
+     - 369
    * - any to the CPU port
      - 16
      - 96
@@ -433,7 +453,8 @@ begins::
 A copy of a frame shorter than ``P`` words therefore leaves once it is whole in
 the FIFO. How soon the ``P`` words arrive depends on the other traffic of the
 ingress, which is why the departure cycle is not fixed. A buffered copy must
-never underrun its egress.
+never underrun its egress. Note that ``P`` is at most 486 words, so every
+copy can reach it in the 512-word egress FIFO and none is dropped for it.
 
 Fast path
 ~~~~~~~~~
@@ -468,7 +489,9 @@ A copy to egress ``e`` is granted on the fast path in cycle ``D`` exactly when
 all of these hold:
 
 * ``e`` is in the frame's map (at a 10G ingress the early map, see
-  `Forwarding`_), is not the CPU port and runs at the ingress speed;
+  `Forwarding`_), is not the CPU port and is committed to the speed the frame
+  was received at in cycles ``D - 2`` and ``D - 1``, and the ingress port is
+  committed to that speed in cycle ``D - 2``;
 * the ingress is an Ethernet port in cut-through mode (frames from the CPU
   are always stored), and both ports are enabled and out of soft reset;
 * no frame of another ingress has ``e`` in its map with the same decision
@@ -644,9 +667,11 @@ stops, which is counted as a code error.
      - ``CNT_DROP_CODE`` for the frame in progress, ``CNT_DROP_DISABLED`` for
        stored copies, ingress
    * - egress stopped
-     - discarded at the egress
+     - cut short and stomped when the /S/ has left, otherwise discarded at
+       the egress
      - dropped at the queue head if queued before the egress restarts
-     - ``CNT_DROP_DISABLED``, ingress
+     - ``CNT_TX_STOMPED`` and ``CNT_DROP_STOPPED``, egress, and
+       ``CNT_DROP_DISABLED``, ingress
    * - SA lookup not served, learn or event queue full
      - frame unaffected
      - frame unaffected
@@ -704,34 +729,66 @@ waiting copy to an Ethernet egress is granted
 In cycles, with ``X`` the longest time from any grant to the release of its
 stream, a copy is granted within ``2P (A + X + N (X + N (2N + 8)))``
 cycles. A stream can carry further copies of the same queue without a grant
-while it has read fewer than 64 words, and it is released when its last word
-is read. With frames of up to 1,518 bytes, ``X`` is 1,511 cycles, the time to
-read 63 words and a full-size copy at the slowest read rate a stream is
-guaranteed (a 25G ingress to a 10G egress). The bound is then as follows.
+while it has read fewer than 64 words, and it is released in the cycle its last
+word enters the crossbar. A grant whose copy was dropped at its queue head
+after the request (a bad frame or a stopped port) starts a stream that sends
+no word and is released no sooner than two cycles after the grant reaches the
+ingress (``arb_ibm_grant``). A grant can be made while the copy ahead of it at
+the egress still ends, and it then waits for that copy's last words, at most
+four. With frames of up to 1,518 bytes, ``X`` is 1,549 cycles, the time to
+send those four words, 63 words and a full-size copy at the slowest read rate a
+stream is guaranteed (a 25G ingress to a 10G egress, about 0.105 words a
+cycle).
+
+A copy to the CPU egress is read like a copy to a 10G egress. Its stream is
+charged 10G of the read budget and takes its turn at the crossbar input with
+the other streams of its ingress, so ``X`` holds for it as well. Its grant
+also waits for room for the whole frame in the CPU egress FIFO (``F``, 640
+words), which only the CPU frees. Such a copy is never watched. Instead, a CPU
+copy that has waited ``A`` cycles claims the CPU egress. One claim stands at a
+time, taken in turn over the ingresses whose CPU copy has waited that long,
+and it ends with the copy's grant or when its request is withdrawn. While the
+claim stands, no other ingress asks for the CPU egress. While the claimed
+frame also fits the FIFO, its ingress keeps a free read stream and 10G of
+budget for it, as for a reservation. When the reservation and the claim of one
+ingress both wait for a stream, the one made first takes the first stream that
+frees, and one that holds its stream keeps it. The claim holds nothing while
+its frame does not fit, so a CPU that holds ``m_axis_tready`` low still holds
+up only the copies to the CPU.
+
+While the CPU holds ``m_axis_tready`` high, a waiting copy to the CPU egress
+is granted
+
+* after at most ``N - 1`` claims by other ingresses, once it has waited ``A``
+  cycles, and
+* within ``A + N (2X + 2F + 24)`` cycles.
+
+A claim lasts at most ``2X + 2F + 24`` cycles. That is ``X`` for the copy
+already granted at the CPU egress to be sent, ``2F`` for the FIFO to empty (a
+beat leaves every cycle, and at most one event message goes between two frames
+of at least five words), ``X`` for a stream of the ingress to free, and 24
+cycles for the hold of the CPU egress after a release, the request pipeline
+and the handover of the claim. With frames of up to 1,518 bytes the bounds
+are as follows.
 
 .. list-table::
    :header-rows: 1
 
    * - build
-     - bound in cycles
+     - copy to an Ethernet egress
+     - copy to the CPU egress
    * - 32-port
-     - 8,453,632
+     - 8,536,320
+     - 145,394
    * - 8-port
-     - 277,504
+     - 283,584
+     - 39,746
    * - 4-port
-     - 76,192
+     - 78,016
+     - 22,018
 
-This is the worst case of the argument in the design document, far above a
-usual wait.
-
-Copies to the CPU egress have no service bound. Their grant waits for room for
-the whole frame in the CPU egress FIFO, which only the CPU frees, and a CPU
-that holds ``tready`` low holds them for as long as it likes. They are
-therefore never watched or reserved, because a reservation would then hold a
-read stream of the ingress for as long as the CPU stalls. A copy to the CPU
-competes for a free read stream with the other copies of its ingress, so a
-loaded ingress can keep it waiting for as long as its other copies keep every
-stream busy. CPU copies are dropped at enqueue once the ingress's CPU queue
+These are the worst cases of the arguments in the design document, far above a
+usual wait. CPU copies are dropped at enqueue once the ingress's CPU queue
 holds ``CPU_PAGE_LIMIT`` pages (see `Loss`_).
 
 The arbiter's ports carry what a checker needs: the request
@@ -739,14 +796,18 @@ The arbiter's ports carry what a checker needs: the request
 (``arb_ibm_grant[i]`` with ``valid`` set, ``fast`` clear, bit ``e`` of
 ``port_map`` set and ``mc`` giving the class) and, inside ``tg_arbiter``, the
 round (``watch_start[i]``), the watched copy (``watch_valid_q[i]``,
-``reserve_map_q[i]``, ``reserve_mc_q[i]``) and its reservation
+``reserve_map_q[i]``, ``reserve_multicast_q[i]``) and its reservation
 (``reserve_valid_q[i]``, and ``reserve_ready[i]`` once it holds a stream and
-the budget). The reservation holds them from the cycle after the copy's
-request first passes the request mask with the reservation in force (a free
-read stream and the budget for its speed), and ``reserve_ready[i]`` is set
-from that cycle until the reservation ends. Only a change of the speed
-settings can take the budget back earlier (``reserve_ready[i]`` falls), and
-the count of grants to other ingresses then starts again when it rises.
+the budget). For the CPU egress they carry the age (``cpu_aged[i]`` while the
+CPU copy of ingress ``i`` has waited ``A`` cycles) and the claim
+(``cpu_claim_start`` in the cycle a claim is taken, then ``cpu_claim_q[i]``).
+The reservation holds them from the cycle after the copy's request first passes
+the request mask with the reservation in force (a free read stream and the
+budget for its speed, beside those of a claim that goes first), and
+``reserve_ready[i]`` is set from that cycle until the reservation ends. Only a
+change of the speed settings can take the budget back earlier
+(``reserve_ready[i]`` falls), and the count of grants to other ingresses then
+starts again when it rises.
 
 Learning and aging
 ~~~~~~~~~~~~~~~~~~
@@ -1417,7 +1478,7 @@ A 1518-byte MTU admits an untagged frame of standard size. A tagged frame of
 Counters
 ~~~~~~~~
 
-Every port, the CPU included, has 23 counters of 64 bits at 0x4000 + p x
+Every port, the CPU included, has 25 counters of 64 bits at 0x4000 + p x
 0x100 + c x 8, where c is the counter number (``tg_counter_e``). The low half
 is at offset 0 and the high half at offset 4. Reading a low half latches the
 high half of the same counter, and the next read of any high half returns the
@@ -1485,12 +1546,23 @@ start at zero after the block reset, are never cleared otherwise, and wrap at
    * - 22
      - ``CNT_DECISION_STOMP``
      - copies stomped because the final decision left them out
+   * - 23
+     - ``CNT_SPEED_HOLD``
+     - fast-path copies held from their launch cycle because their egress
+       was committed to 25G while their frame came in at 10G (see `Speed
+       changes`_). They are not dropped, and leave whole.
+   * - 24
+     - ``CNT_DROP_STOPPED``
+     - copies discarded at the egress because it stopped before their /S/,
+       and at the CPU port copies that arrive while it is stopped or that a
+       stop cuts
 
 The CPU port's receive counters (0, 1 and 4 to 14) stay at zero. Its transmit
 counters count the frames delivered on ``m_axis``, with four bytes of FCS in
 each length as on the other ports, and every such frame counts as stored.
-Counters 15 to 18 and 22 are kept at the ingress port of the frame, the CPU
-port included.
+Counters 15 to 18, 22 and 23 are kept at the ingress port of the frame, the CPU
+port included, and counter 24 at the egress. The CPU port's counter 24 stays
+at zero.
 
 Settings
 --------
@@ -1520,11 +1592,74 @@ committed transmit set of cycle ``t - 4`` (trailer mode, PTP correction,
 transmit compensation and speed). So a ``COMMIT`` with write cycle ``w``
 applies to every copy whose /S/ strobe is in cycle ``w + 6`` or later, and to
 none whose /S/ strobe is earlier, whether the copy came through the bypass or
-from the buffer.
+from the buffer, and however short it is.
+
+Speed changes
+~~~~~~~~~~~~~
+
+A port's speed can be committed while it carries traffic, up or down, at
+either side. No frame is cut short or sent at two speeds because of it, and
+no copy is dropped for it. Take a ``COMMIT`` with write cycle ``w`` that
+changes the speed of port ``p``.
+
+The PCS models of ``p`` change pattern at a frame gap. The receive model
+changes at cycle ``w + 3``, or after the /T/ of a frame then arriving. The
+transmit model changes at cycle ``w + 7``: its strobes from cycle ``w + 7`` on
+follow the new pattern, unless a frame is on the wire then (its /S/ taken
+before ``w + 7`` and its /T/ not yet taken), and in that case at any cycle
+of the gap after that frame, from the cycle after the strobe that takes its
+/T/ to the cycle of the next /S/ strobe. A frame that starts in lane 8 of the
+word holding the previous /T/ leaves no gap, so the change waits for the end
+of that frame. The framer prepares every copy for the fastest speed
+committed in the five cycles before it loads /S/, so such a frame is never
+drained faster than it was prepared for. A copy leaves at the speed of
+the pattern that sends it, which is the new one exactly when its /S/ strobe
+comes after the change. Its transmit set still follows the rule above, so a
+copy whose /S/ strobe is in cycle ``w + 6`` takes the new set, speed included,
+on the old pattern.
+
+A copy read from the buffer waits, before its /S/, until the egress FIFO holds
+the prefill threshold for the speed it leaves at, or its end (see `Launch rule
+and latency`_), which gives the threshold of a copy whose egress is raised
+to 25G after its read began at 10G. Such a copy is never dropped for the
+raise and never runs dry. The wait costs latency only, because no copy's
+speed changes once its /S/ has left.
+
+A copy granted on the fast path in decision cycle ``D``, of a frame received at
+10G, does not leave at its launch cycle when its egress is committed to 25G in
+any cycle from ``D`` to ``L - 1``. It is held like a copy read from the
+buffer, and its /S/ waits until the egress FIFO holds 448 words of it or its
+end, so the 10G bypass can feed it at 25G. ``CNT_SPEED_HOLD`` of its ingress
+counts each copy so held. Every other fast-path copy leaves at its launch
+cycle, at the first strobe at or after ``L`` of the pattern in force, also one
+whose egress is committed down to 10G, which then leaves whole at 10G. The
+latency bound of `Launch rule and latency`_ does not hold for a held copy, nor
+for a copy of a 25G frame whose egress is on the 10G pattern at its launch,
+whose /S/ can leave as late as cycle 19.
+
+When the receive side of ``p`` takes 25G at a frame's SOF and the previous
+frame that ``p`` received since the block reset came in at 10G, that frame and
+every frame of ``p`` whose /S/ falls within the next 4,095 cycles take no fast
+path, at either speed. Their copies are read from the buffer, and cut through where `Settings`_
+allows it. This keeps the faster bypass from starving copies whose read began
+while the port ran at 10G.
+
+For example, a 10G frame with ``D = 7`` is granted on the fast path to idle
+10G egress 5. A ``COMMIT`` with write cycle 6 raises port 5 to 25G, in the
+committed set from cycle 8, which lies between ``D`` and ``L - 1 = 11``. The copy
+does not leave in the first strobe at or after cycle 12. A 64-byte frame is
+whole in the egress FIFO a few cycles after its end at the receive pins, and
+leaves then, at 25G, and ``CNT_SPEED_HOLD`` of its ingress counts one. With write
+cycle 10 or later the copy leaves at its launch cycle at 10G, and the transmit
+model changes pattern after its /T/.
 
 Global settings (``FORWARD_CTRL``, ``CPU_PAGE_LIMIT``, ``CUT_WORDS``,
 ``AGING_PERIOD``, ``DEVICE_ID``) are not shadowed and apply to frames whose
-decision, admission or departure comes after the write.
+decision, admission or departure comes after the write. A trailer takes
+``DEVICE_ID`` with the transmit settings: a copy whose /S/ strobe falls in
+cycle ``t`` carries the value of cycle ``t - 4``, so a write with write cycle
+``w`` reaches every copy whose /S/ strobe is in cycle ``w + 6`` or later and
+none before.
 
 Cut-through from the buffer is allowed when the ingress is in cut-through mode,
 the egress is not faster than the ingress, and the egress is not the CPU.
@@ -1572,6 +1707,14 @@ status. The result of a command is written back into the argument registers,
 so the entry found is read from the same addresses that were written. A
 command's arguments are taken when ``TBL_CMD`` is written, and a later change
 of the argument registers does not affect it.
+
+A read of ``TBL_STATUS`` issued after the write response of ``TBL_CMD``
+shows the new command: busy, or done with its own status, never the done and
+status of the command before. An argument register that software
+writes while a command is busy takes the write at once, and the registers that
+the command writes back (``TBL_INDEX``, and for a lookup or a read the entry's
+fields) then take the command's result when it completes, so they always
+read as the result once ``TBL_STATUS`` shows done.
 
 .. list-table::
    :header-rows: 1
@@ -1677,7 +1820,12 @@ Port enable and soft reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``PORT_CTRL`` acts at once and is not shadowed. A port is stopped while it is
-disabled or in soft reset. A stopped port behaves as follows.
+disabled or in soft reset. A write with write cycle ``w`` that stops the port
+stops it from cycle ``s = w + 2``, and a write that lets it run again restarts it
+in cycle ``r = w + 2`` of its own write, the first cycle in which it runs again.
+So a frame whose /S/ is at the receive pins in cycle ``s`` is dropped and one
+whose /S/ is there in cycle ``r`` is received. A stopped port behaves as follows
+as an ingress.
 
 * It drops every frame it receives. A frame in progress when the port stops
   is ended as bad, so its cut-through copies are stomped and its buffered
@@ -1688,35 +1836,84 @@ disabled or in soft reset. A stopped port behaves as follows.
 * Every frame it received before the stop that is still in its buffer is
   dropped, copy by copy, as it reaches the head of each queue, also after the
   port restarts. Each such copy counts as ``CNT_DROP_DISABLED`` of the port.
-* It is granted no new transfer, as ingress or as egress. A transfer to it
-  that is in progress runs to its end and is discarded at the egress, so the
-  sources lose no credit and stall on nothing.
-* It sends /I/ on its transmit port. A frame it was sending is cut short and
-  ended with /E/ and /T/.
-* Every copy for it that was queued before it restarts, by any port, is dropped
-  as it reaches the head of its queue, also after the restart, and counts as
-  ``CNT_DROP_DISABLED`` of its ingress. A copy is queued when its frame's
-  forwarding decision is taken, so a frame whose /S/ reaches its ingress pins
-  from 24 cycles before to 4 cycles after the restart may have its copy for the
-  port sent or dropped. Copies queued later are sent.
-* It keeps its settings and counters.
+* A copy whose read from the buffer was granted before the stop is not in a
+  queue any more and is sent as granted, also when it waits as the next copy
+  of a busy egress. It leaves whole when its frame had ended good, and
+  stomped when the frame was still arriving at the stop.
 
-When the port restarts, its egress discards until the next frame begins, so
-no fragment with a good FCS can leave. Frames it receives from then on are
-forwarded normally. ``PORT_STATUS.busy`` is counted, not timed. It reads 1 from
-the write that stops the port for as long as the port is stopped, and after the
-restart for as long as any buffer still holds a copy for the port that was
-queued before the restart, or a queued copy of a frame that the port received
-before the stop. It reads 0 at most four cycles after the restart or after the
-last of those copies leaves its queue, whichever is later. A transfer that was
-already granted when the port stopped does not hold busy.
+As an egress, a stopped Ethernet port is granted no new transfer and sends /I/.
+Every copy for it has exactly one of these outcomes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - copy
+     - outcome
+     - counted as
+   * - its /S/ and /T/ taken by strobes in cycle ``s`` or earlier
+     - left whole
+     - a frame sent
+   * - its /S/ taken in cycle ``s`` or earlier, its /T/ not
+     - cut short: the first strobe after ``s`` takes /E/ in lane 0 and /T/
+       in lane 1
+     - once in ``CNT_TX_FRAMES``, ``CNT_TX_STOMPED`` and ``CNT_TX_CUT`` or
+       ``CNT_TX_STORED``, with nothing added to ``CNT_TX_BYTES``
+   * - its /S/ not taken by cycle ``s``, transfer granted before the stop
+     - discarded at the egress, also when it arrives after the restart
+     - ``CNT_DROP_STOPPED`` of the port
+   * - queued before the restart, transfer not granted
+     - dropped at the head of its queue, also after the restart
+     - ``CNT_DROP_DISABLED`` of its ingress
+   * - queued after the restart
+     - sent
+     - a frame sent
+
+A transfer granted before the stop covers a copy granted on the fast path, a
+copy whose read from the buffer was granted, every copy chained onto that read
+stream, the copy granted as the egress's next copy while the one ahead of it
+still ends, and every copy already in the egress FIFO. The egress discards
+such a transfer to its end, also after the restart, and the port is granted
+nothing new until it has ended, which takes at most ``X`` cycles (see `Service
+bound`_). So no source is left holding the port, and none of its copies
+leaves after the restart. A copy is queued when its frame's forwarding
+decision is taken, so a frame whose /S/ reaches its ingress pins from 24
+cycles before to 4 cycles after the restart may have its copy for the port
+sent or dropped.
+
+Whether a copy that was not sent had its transfer granted before the stop is
+not seen at the pins, apart from a copy granted on the fast path, which is
+always discarded at the egress. A testbench therefore checks the sum: every
+copy for the port that was queued before the restart and whose /S/ was not
+taken by cycle ``s`` adds exactly one to ``CNT_DROP_STOPPED`` of the port or to
+``CNT_DROP_DISABLED`` of its ingress. For example, a 10G egress with three
+64-byte copies in its FIFO, one on the wire with its /T/ not yet taken, and a
+stored copy held as its next copy, counts the frame on the wire as stomped and
+adds 4 to ``CNT_DROP_STOPPED``. A copy still queued behind them adds 1 to
+``CNT_DROP_DISABLED`` of its ingress.
+
+A stopped port keeps its settings and counters. When it restarts, its egress
+discards until the next frame begins, so no fragment with a good FCS can
+leave. Frames it receives from then on are forwarded normally.
+``PORT_STATUS.busy`` is counted, not timed. It reads 1 from the write that
+stops the port for as long as the port is stopped, and after the restart for
+as long as any buffer still holds a copy for the port that was queued before
+the restart, or a queued copy of a frame that the port received before the
+stop. It reads 0 at most four cycles after the restart or after the last of
+those copies leaves its queue, whichever is later. A transfer that was already
+granted when the port stopped does not hold busy.
 
 For the CPU port, a stop also holds ``s_axis_tready`` low. A packet that was
 being injected is dropped and counted in ``INJECT_DROPS``, and once the port
 runs again its remaining beats are taken and discarded up to ``tlast``. No new frame or event enters the
-stream to the CPU while it is stopped, and a frame that was arriving for it is
-dropped, but frames already complete in the CPU egress FIFO are still
-delivered on ``m_axis``.
+stream to the CPU while it is stopped. A copy of which any beat reaches the
+CPU egress while the port is stopped is dropped whole and adds one to
+``CNT_DROP_STOPPED`` of the CPU port. Copies queued
+for the CPU are dropped at the queue heads as for an Ethernet egress, and
+frames already complete in the CPU egress FIFO are still delivered on
+``m_axis``. So every copy to the CPU is delivered or counted once, in
+``CNT_DROP_ADMISSION``, ``CNT_DROP_CPU_LIMIT`` or ``CNT_DROP_DISABLED`` of its
+ingress or in ``CNT_DROP_STOPPED`` of the CPU port.
 
 No interface accepts a transfer while the logic behind it is in reset.
 
@@ -1747,6 +1944,16 @@ accept either order.
        change of the one before.
    * - ``TBL_CMD`` written while busy
      - the write is ignored. Software must wait for done.
+   * - read of ``TBL_STATUS`` right after ``TBL_CMD``
+     - the read shows the new command (see `Commands`_).
+   * - write of an argument register while a command is busy
+     - the command keeps the arguments it took, and the registers it writes
+       back hold its result once it is done (see `Commands`_).
+   * - 1PPS edge between the reads of one capture
+     - order free. Each capture register is read on its own, so reads that
+       span an edge can mix two captures. Edges come a second apart, so reads
+       made within a second of the edge that set capture valid see one
+       capture.
    * - counter read and an increment in the same cycle
      - order free. No increment is lost or counted twice, and the value read
        holds every event up to some cycle between the read request and the
@@ -1784,6 +1991,15 @@ accept either order.
      - copies to idle egresses of the ingress speed start together on the fast
        path. Copies to busy egresses, or to egresses of the other speed, are
        sent later from the buffer, in order.
+   * - ``FORWARD_CTRL`` written between the early and the final decision of a
+       10G frame
+     - order free. The final decision may take the new value while the early
+       one took the old. Copies that the early decision launched outside the
+       final map are then stomped and counted as ``CNT_DECISION_STOMP``, and
+       copies that the final map adds are sent from the buffer, as for any
+       other difference between the two decisions.
+   * - ``DEVICE_ID`` written while copies wait or leave
+     - each copy takes the value that `Settings`_ gives, whatever its path.
    * - step and adjust in the same ``TB_CTRL`` write
      - the step is applied and the adjust is ignored.
    * - snapshot with step or adjust in the same write

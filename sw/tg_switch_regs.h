@@ -188,7 +188,9 @@
 #define TG_CNT_TX_STORED 20u
 #define TG_CNT_TX_STOMPED 21u
 #define TG_CNT_DECISION_STOMP 22u
-#define TG_NUM_COUNTERS 23u
+#define TG_CNT_SPEED_HOLD 23u
+#define TG_CNT_DROP_STOPPED 24u
+#define TG_NUM_COUNTERS 25u
 
 /* CPU stream formats */
 #define TG_INJECT_LEN_MASK 0x3FFFu /* header word 0, frame length without FCS */

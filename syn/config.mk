@@ -53,9 +53,19 @@ ifeq ($(DESIGN_NAME),tg_time_base)
 export CORE_UTILIZATION = 15
 endif
 
+# The lookup copy's RAM address pins follow its input ports through a few
+# gates, and two of them came out a few ps short of hold at the fast corner
+# once the routed wires were extracted, after the last hold repair at global
+# routing. A hold margin for that repair covers the difference.
+ifeq ($(DESIGN_NAME),tg_lookup_copy)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # Units whose RAMs are all register files place them by hand, in columns with
-# the pins facing in, which needs a larger die
-ifneq ($(filter $(DESIGN_NAME),tg_egress tg_cpu_port),)
+# the pins facing in, which needs a larger die. The control unit's counter RAM
+# is three register files too, and where the macro placer put them the router
+# left 435 faults on M4 at their pin edges.
+ifneq ($(filter $(DESIGN_NAME),tg_egress tg_cpu_port tg_ctrl),)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_place.tcl
 export CORE_UTILIZATION = 30
 endif
