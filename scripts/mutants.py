@@ -268,8 +268,29 @@ def row_seconds(tree):
     return sum(cpu for (name, _, _), (cpu, _) in SECONDS.items() if name == tree)
 
 
+def clear_tree(tree):
+    """Remove a finished mutant's sources and objects, keeping its logs. Each tree
+    holds full simulator builds, and thirty of them kept to the end of a CI run
+    took as much disk as the rest of the run."""
+    for folder in ("rtl", "dv"):
+        shutil.rmtree(tree / folder, ignore_errors=True)
+    for path in sorted((tree / "build").glob("**/*"), reverse=True):
+        if path.is_dir():
+            if not any(path.iterdir()):
+                path.rmdir()
+        elif path.suffix != ".log":
+            path.unlink()
+
+
 def run_mutant(row):
     tree = WORK / row["id"]
+    try:
+        return apply_and_test(row, tree)
+    finally:
+        clear_tree(tree)
+
+
+def apply_and_test(row, tree):
     copy_tree(tree)
     path = tree / row["file"]
     if not path.exists():
