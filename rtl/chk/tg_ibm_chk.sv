@@ -281,7 +281,7 @@ module tg_ibm_chk
             !start_fast_q[stream] && ((start_map_q[stream] & egress_fast_map) != '0);
       end
       if (start_valid && (int'(start_stream) < READ_STREAMS)) begin
-        start_map_q[start_stream] <= start_map;
+        start_map_q[start_stream]   <= start_map;
         raised_seen_q[start_stream] <= 1'b0;
       end
       if (out_valid && (int'(out_stream) < READ_STREAMS)) begin
@@ -331,7 +331,7 @@ module tg_ibm_chk
         frame_held_q <= rising || (rise_valid_q && (frame_sof - rise_sof_q < 32'(RISE_HOLD)));
       end
       if (rising) begin
-        rise_sof_q <= frame_sof;
+        rise_sof_q   <= frame_sof;
         rise_valid_q <= 1'b1;
       end
     end

@@ -81,7 +81,7 @@ module tg_page_life_chk
   always_comb begin
     logic [PAGE_CNT_W-1:0] named;
     in_free = '0;
-    named = '0;
+    named   = '0;
     for (int slot = 0; slot < PAGES; slot++) begin
       if (PAGE_CNT_W'(slot) < free_count) begin
         in_free[free_slot_page[PAGE_W'(free_head+PAGE_W'(slot))]] = 1'b1;

@@ -412,8 +412,8 @@ module tg_ibm_reader
   // many words or the end. A frame of the ingress MTU then cannot underrun at
   // the read rate left to the stream behind the bypass and the other streams.
   function automatic logic [WORD_CNT_W-1:0] prefill_words(
-      input logic source_fast, input logic egress_fast, input logic egress_cpu,
-      input logic raised, input logic [WORD_CNT_W-1:0] mtu_words);
+      input logic source_fast, input logic egress_fast, input logic egress_cpu, input logic raised,
+      input logic [WORD_CNT_W-1:0] mtu_words);
     localparam int unsigned SCALED_W = WORD_CNT_W + 7;
     logic [SCALED_W-1:0] words;
     logic [SCALED_W-1:0] scaled;
@@ -467,16 +467,17 @@ module tg_ibm_reader
     load_meta.cut = load_cut_q;
     load_meta.src_speed = info_read_data.speed;
     load_meta.sof_cycle = info_read_data.sof_cycle;
-    load_meta.prefill_words = prefill_words(load_ingress_fast, load_fast_q, load_cpu_q, 1'b0,
-                                            info_read_data.mtu_words);
+    load_meta.prefill_words =
+        prefill_words(load_ingress_fast, load_fast_q, load_cpu_q, 1'b0, info_read_data.mtu_words);
     load_meta.untag_map = info_read_data.untag_map;
     load_meta.cpu_reason = info_read_data.cpu_reason;
     load_meta.vid = info_read_data.vid;
   end
 
   // A stream granted at 25G is never raised, and a CPU stream waits for its end
-  assign load_raised_words = (load_fast_q || load_cpu_q) ? load_meta.prefill_words :
-      prefill_words(load_ingress_fast, 1'b1, 1'b0, 1'b1, info_read_data.mtu_words);
+  assign load_raised_words = (load_fast_q || load_cpu_q) ? load_meta.prefill_words : prefill_words(
+      load_ingress_fast, 1'b1, 1'b0, 1'b1, info_read_data.mtu_words
+  );
 
   // Stream state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -515,7 +516,7 @@ module tg_ibm_reader
       load_cpu_q <= 1'b0;
       load_cut_q <= 1'b0;
     end else begin
-      stream_hold_q <= stream_held;
+      stream_hold_q   <= stream_held;
       stream_raised_q <= stream_raised_q | stream_raise_now;
       if (ending_ready != '0) begin
         stream_ending_q[ending_pick] <= 1'b1;
