@@ -84,6 +84,8 @@ CASES += ("cpu_bound_mixed",)
 CASES += ("speed_jumbo_sweep",)
 # Two COMMITs around a fast-path decision
 CASES += ("fast_path_speed_commit",)
+# Stops of an egress while a fast-path copy to it is held for a speed rise
+CASES += ("stop_speed_hold",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
