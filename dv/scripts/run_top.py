@@ -86,6 +86,7 @@ CASES += ("speed_jumbo_sweep",)
 CASES += ("fast_path_speed_commit",)
 # Stops of an egress while a fast-path copy to it is held for a speed rise
 CASES += ("stop_speed_hold",)
+CASES += ("hold_bad_frames",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
