@@ -1561,8 +1561,9 @@ The CPU port's receive counters (0, 1 and 4 to 14) stay at zero. Its transmit
 counters count the frames delivered on ``m_axis``, with four bytes of FCS in
 each length as on the other ports, and every such frame counts as stored.
 Counters 15 to 18, 22 and 23 are kept at the ingress port of the frame, the CPU
-port included, and counter 24 at the egress. The CPU port's counter 24 stays
-at zero.
+port included, and counter 24 at the egress. At the CPU port counter 24 counts
+the copies that arrive while it is stopped or that a stop cuts (see `Port
+enable and soft reset`_).
 
 Settings
 --------
@@ -1630,7 +1631,10 @@ A copy granted on the fast path in decision cycle ``D``, of a frame received at
 any cycle from ``D`` to ``L - 1``. It is held like a copy read from the
 buffer, and its /S/ waits until the egress FIFO holds 448 words of it or its
 end, so the 10G bypass can feed it at 25G. ``CNT_SPEED_HOLD`` of its ingress
-counts each copy so held. Every other fast-path copy leaves at its launch
+counts each copy so held. The hold is taken in cycle ``L - 1``, so a copy
+whose egress stops before that cycle is discarded without a hold and counts
+only in ``CNT_DROP_STOPPED``. For a stop that takes effect in ``L - 1`` or
+``L`` the order is free, and the copy may or may not count as held. Every other fast-path copy leaves at its launch
 cycle, at the first strobe at or after ``L`` of the pattern in force, also one
 whose egress is committed down to 10G, which then leaves whole at 10G. The
 latency bound of `Launch rule and latency`_ does not hold for a held copy, nor

@@ -356,7 +356,18 @@ class Expected:
                     speed_at(cycle) == tb.SPEED_25G for cycle in range(decided, last + 1)):
                 copy.fixed_cycle = None
                 copy.speed_held = True
-                self.results[copy.frame_id]["speed_holds"] += 1
+                # The hold is taken in L - 1. A stop of the egress from before that cycle
+                # discards the copy unheld, and in L - 1 or L either may come first.
+                launch_cycle = copy.sof_cycle + tb.L_LAUNCH[copy.ingress_speed]
+                stops = [start for port, start, _ in self.stopped
+                         if port == copy.egress and copy.sof_cycle < start <= launch_cycle]
+                result = self.results[copy.frame_id]
+                if stops and min(stops) < launch_cycle - 1:
+                    continue
+                if stops:
+                    result["speed_holds_maybe"] = result.get("speed_holds_maybe", 0) + 1
+                else:
+                    result["speed_holds"] += 1
 
     def unfix_contended(self):
         """Two frames that ask for one egress in nearly the same cycle may go either way."""

@@ -124,8 +124,10 @@ def ingress_moved(copy, changes, decision):
 def apply(expected, log, scenario):
     """Turns the model's copies into their outcomes under the speed changes of the run.
 
-    Every copy still leaves. The count of held copies of each ingress goes to
-    expected.speed_holds.
+    Every copy of a good frame still leaves. A bad frame's fast-path copy that the change
+    sends to the buffer follows the rule of bad frames there: stored, it is dropped, and cut
+    through from the buffer, it may be stomped or dropped. The count of held copies of each
+    ingress goes to expected.speed_holds.
     """
     changes = speed_changes(expected, log)
     tx_switches = pattern_switches(log, "tx")
@@ -133,7 +135,9 @@ def apply(expected, log, scenario):
     rx_phase = {int(port): pcs["rx_phase"] for port, pcs in scenario["pcs"].items()}
     initial = {int(port): pcs["speed"] for port, pcs in scenario["pcs"].items()}
     expected.speed_holds = {}
+    expected.speed_holds_maybe = {}
     expected.speed_outcomes = []
+    dropped = []
     for copy in expected.copies:
         if copy.ingress >= expected.num_ports:
             continue
@@ -144,6 +148,8 @@ def apply(expected, log, scenario):
             copy.speed_kind = "buffered"
             copy.fast = False
             copy.fixed_cycle = None
+            if copy.bad:
+                copy.must = False
         later = [change for change in changes if change.port == copy.egress
                  and change.committed > copy.sof_cycle]
         if getattr(copy, "fast_by_change", False):
@@ -164,12 +170,29 @@ def apply(expected, log, scenario):
         copy.speed_change = change
         expected.speed_outcomes.append((copy, outcome))
         if outcome == HELD:
-            expected.speed_holds[copy.ingress] = expected.speed_holds.get(copy.ingress, 0) + 1
+            # The hold is taken in the cycle before the launch cycle L. A stop of the egress
+            # from before L - 1 discards the copy unheld, and in L - 1 or L either may come
+            # first
+            launch_cycle = copy.sof_cycle + tb.L_LAUNCH[copy.ingress_speed]
+            stops = [start for port, start, end in expected.stopped
+                     if port == copy.egress and copy.sof_cycle < start <= launch_cycle
+                     and end >= start]
+            if stops and min(stops) < launch_cycle - 1:
+                pass
+            elif stops:
+                expected.speed_holds_maybe[copy.ingress] = \
+                    expected.speed_holds_maybe.get(copy.ingress, 0) + 1
+            else:
+                expected.speed_holds[copy.ingress] = expected.speed_holds.get(copy.ingress, 0) + 1
         if kind in ("stored", "buffered", "held"):
             copy.fast = False
             copy.fixed_cycle = None
         if kind == "stored":
             copy.store_after = log.rx_end.get(copy.frame_id, copy.sof_cycle)
+            if copy.bad:
+                dropped.append(copy)
+        elif kind == "buffered" and copy.bad:
+            copy.must = False
         if kind == "fast":
             launch = launch_strobe(copy, tx_switches, tx_phase.get(copy.egress, 0),
                                    initial.get(copy.egress, 1))
@@ -182,3 +205,7 @@ def apply(expected, log, scenario):
                 copy.fixed_cycle = None
             elif copy.fixed_cycle is not None:
                 copy.fixed_cycle = launch
+    # A stored copy of a bad frame is never sent
+    if dropped:
+        expected.copies = [copy for copy in expected.copies
+                           if not any(copy is gone for gone in dropped)]

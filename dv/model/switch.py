@@ -74,6 +74,7 @@ class Copy:
     def __init__(self, **fields):
         self.fixed_cycle = None
         self.stomp = False
+        self.bad = False
         self.must = True
         self.loose = False
         self.cut_ok = False
@@ -555,6 +556,7 @@ class Switch:
                     start = max(start, self.multicast_head[ingress])
                     self.multicast_head[ingress] = start
                 self.queued_until[queue_key] = start
+            copy.bad = error is not None
             if error:
                 copy.stomp = True
                 if copy.store_after is not None:

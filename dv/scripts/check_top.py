@@ -609,9 +609,15 @@ def check_counters(tally, expected, log, scenario):
             # A frame whose stomps the model leaves open is judged by its case
             wanted = None if None in stomps else sum(stomps)
         elif name == "speed_hold":
-            wanted = sum(expected.results.get(ident, {}).get("speed_holds", 0)
-                         for ident, (rx_port, _, _) in log.rx.items()
-                         if rx_port == port and log.rx_end.get(ident, issue) < issue)
+            ended = [expected.results.get(ident, {}) for ident, (rx_port, _, _) in log.rx.items()
+                     if rx_port == port and log.rx_end.get(ident, issue) < issue]
+            wanted = sum(result.get("speed_holds", 0) for result in ended)
+            maybe = sum(result.get("speed_holds_maybe", 0) for result in ended)
+            if maybe:
+                tally.check("counter", wanted <= value <= wanted + maybe,
+                            f"port {port} {name} reads {value}, expected {wanted} to "
+                            f"{wanted + maybe}")
+                continue
         elif name == "drop_cpu_limit":
             # Once the CPU has read everything, each CPU copy of the port's frames reached
             # it, was dropped at the limit, or went with a frame that failed admission,
@@ -655,8 +661,10 @@ def check_speed_holds(tally, expected, log):
             continue
         value = low[3] | (high[3] << 32)
         wanted = expected.speed_holds.get(port, 0)
-        tally.check("counter", value == wanted, f"port {port} speed_hold reads {value}, "
-                    f"expected {wanted}")
+        maybe = getattr(expected, "speed_holds_maybe", {}).get(port, 0)
+        tally.check("counter", wanted <= value <= wanted + maybe,
+                    f"port {port} speed_hold reads {value}, expected {wanted}"
+                    + (f" to {wanted + maybe}" if maybe else ""))
 
 
 def check_sweep(tally, expected, log, matcher, scenario):
