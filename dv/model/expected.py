@@ -16,6 +16,9 @@ RESET_SLACK = 400
 QUEUE_MARGIN = 2000
 # Cycles from a frame's SOF to its lookup, at most
 LOOKUP_LEAD = 40
+# Cycles past the model's end of a copy that met a table command in which its egress may
+# still be busy with it
+EITHER_SLACK = 200
 # First /S/ cycle that takes the receive settings of a COMMIT, from its write cycle
 RECEIVE_COMMIT = 3
 # Cycles before and after a FORWARD_CTRL write's response in which a frame's /S/ may put its
@@ -33,6 +36,7 @@ class Expected:
         rx_phase = {int(port): pcs["rx_phase"] for port, pcs in scenario["pcs"].items()}
         self.switch = Switch(self.num_ports, tx_phase, rx_phase)
         self.switch.defer_receive_commit = True
+        self.switch.unsure_early_launch = bool(scenario.get("notes", {}).get("unsure_early_launch"))
         if scenario.get("notes", {}).get("speed_rule"):
             self.switch.receive_rise = speed.ReceiveRise()
         self.copies = []
@@ -58,7 +62,14 @@ class Expected:
         self.table_windows = []
         if scenario.get("notes", {}).get("table_either"):
             self.table_windows = self.command_windows(log)
+        # With table_either_exact a frame is loosened only where the two sides of a command
+        # give it different copies, and a copy of the other side is kept wherever it differs
+        self.table_exact = bool(scenario.get("notes", {}).get("table_either_exact"))
         self.either = {}
+        # Both results of each frame that met a command, and whether every copy of both was
+        # required before they were loosened
+        self.either_results = {}
+        self.either_must = {}
         self.pending = []
         # A case may send frames whose two decisions straddle a FORWARD_CTRL write
         self.forward_changes = []
@@ -129,16 +140,61 @@ class Expected:
         result = model.receive(record, sof, lane8, eof)
         for copy in result["copies"]:
             copy.tx_history = self.switch.tx_history[copy.egress]
+            self.departure_settings(copy)
         return result
 
-    def merge(self, ident, result, other):
+    @staticmethod
+    def same_copy(first, second):
+        return (first.egress == second.egress and first.body == second.body
+                and first.stomp == second.stomp and first.untagged == second.untagged
+                and first.loose == second.loose)
+
+    @staticmethod
+    def cpu_outcome(result):
+        cpu = result["cpu"]
+        return None if cpu is None else (cpu.reason, cpu.vid, cpu.body)
+
+    def merge(self, ident, result, other, other_before=False):
         """Either result may leave, whole: every copy of both becomes optional."""
         ports = {copy.egress for copy in result["copies"]}
+        kept = {copy.egress: copy for copy in result["copies"]}
+        if self.table_exact:
+            if self.cpu_outcome(result) != self.cpu_outcome(other):
+                self.ambiguities.append(f"frame {ident}: the CPU copy depends on the side of "
+                                        "a table command")
+            if (ports == {copy.egress for copy in other["copies"]}
+                    and all(self.same_copy(kept[copy.egress], copy) for copy in other["copies"])):
+                return
         self.either[ident] = (ports, {copy.egress for copy in other["copies"]})
+        # Kept as the results before and after the command
+        self.either_results[ident] = (other, result) if other_before else (result, other)
+        self.either_must[ident] = all(copy.must for copy in result["copies"] + other["copies"])
         for copy in result["copies"] + other["copies"]:
             copy.must = False
             copy.fixed_cycle = None
-        self.copies += [copy for copy in other["copies"] if copy.egress not in ports]
+        if self.table_exact:
+            self.copies += [copy for copy in other["copies"] if copy.egress not in kept
+                            or not self.same_copy(kept[copy.egress], copy)]
+        else:
+            self.copies += [copy for copy in other["copies"] if copy.egress not in ports]
+
+    def unfix_after_either(self):
+        """A frame that met a table command keeps either side's egresses busy, which the model's
+        schedule follows for one side only. Copies of other frames to those egresses until the
+        busier side has surely ended lose their fixed cycle, and a stomped fast-path copy among
+        them may have been queued instead and dropped."""
+        busy = {}
+        for ident, (result, other) in self.either_results.items():
+            for copy in result["copies"] + other["copies"]:
+                end = getattr(copy, "model_end", copy.sof_cycle) + EITHER_SLACK
+                busy.setdefault(copy.egress, []).append((copy.sof_cycle, end, ident))
+        for copy in self.copies:
+            for start, end, ident in busy.get(copy.egress, ()):
+                if copy.frame_id != ident and start < copy.sof_cycle <= end:
+                    copy.fixed_cycle = None
+                    if copy.stomp and copy.fast:
+                        copy.must = False
+                    break
 
     def ignored(self, port, sof):
         """A frame that starts while its port is stopped or before init is not even counted."""
@@ -263,6 +319,8 @@ class Expected:
         self.frame_ends = log.rx_end
         self.hold_raised()
         self.unfix_contended()
+        if self.table_exact:
+            self.unfix_after_either()
         self.finish_events(log)
 
     @staticmethod
@@ -394,7 +452,8 @@ class Expected:
         arguments = (record, sof, lane == 8, eof)
         if window and window[0] <= sof:
             before = self.command_before[window[0]]
-            self.merge(ident, result, self.alternative(model, before, *arguments))
+            self.merge(ident, result, self.alternative(model, before, *arguments),
+                       other_before=True)
         elif window:
             self.pending.append((window[0], ident, model, arguments, result))
         if straddled:

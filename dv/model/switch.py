@@ -163,6 +163,9 @@ class Switch:
         # A replay that knows each write's cycle applies the receive half of a COMMIT itself,
         # a cycle after the transmit half
         self.defer_receive_commit = False
+        # Where the model's schedule cannot tell whether an egress was idle, a copy that only
+        # the 10G early decision names may have been launched and stomped, or never sent
+        self.unsure_early_launch = False
         # Event messages to the CPU, kept across block resets
         self.events = []
         self.reset()
@@ -317,6 +320,13 @@ class Switch:
                     # The entry found is written back into the argument registers
                     self.staging[reg.TBL_PORT] = found
                     self.table_entry = self.learning.entries[mac_key].static
+        if table == reg.TBL_MC and op in (reg.TBL_OP_INSERT, reg.TBL_OP_DELETE,
+                                          reg.TBL_OP_LOOKUP):
+            present = (vid, key & 0xFFFFFFFF) in self.multicast
+            if op == reg.TBL_OP_INSERT:
+                self.table_result = reg.TBL_EXISTS if present else reg.TBL_OK
+            else:
+                self.table_result = reg.TBL_OK if present else reg.TBL_NOT_FOUND
         if op == reg.TBL_OP_INSERT and table == reg.TBL_UC:
             self.learning.insert(mac_key, self.staging[reg.TBL_PORT], static, self.now)
         elif op == reg.TBL_OP_INSERT and table == reg.TBL_MC:
@@ -491,6 +501,8 @@ class Switch:
             self.held_pages[ingress] -= heapq.heappop(held)[1]
         in_use = self.held_pages[ingress]
         crowded = in_use + pages(settings.mtu) > PAGES
+        result["crowded"] = crowded
+        result["mtu"] = settings.mtu
         last_departure = eof
 
         final_map = decision["map"]
@@ -530,9 +542,14 @@ class Switch:
             copy.fast_but_speed = (settings.cut and out.speed != in_speed and idle and in_early
                                    and not rising and not rise_blocked)
             copy.decided = decided
+            unsure = False
             if not in_final and not fast:
                 # Only a copy that the early decision launched can be stomped by the final one
-                continue
+                if not (self.unsure_early_launch and settings.cut and out.speed == in_speed
+                        and in_early and not rising and not rise_blocked):
+                    continue
+                unsure = True
+                fast = True
             if fast:
                 copy.fast = True
                 copy.fixed_cycle = tb.first_strobe(sof + tb.L_LAUNCH[in_speed], out.speed,
@@ -566,7 +583,14 @@ class Switch:
                     copy.must = False
             if not in_final:
                 copy.stomp = True
-                result["decision_stomps"] += 1
+                copy.decision_stomp = True
+                if unsure or result["decision_stomps"] is None:
+                    result["decision_stomps"] = None
+                else:
+                    result["decision_stomps"] += 1
+            if unsure:
+                copy.must = False
+                copy.fixed_cycle = None
             if error == "oversize" or error == "code":
                 copy.loose = True
             if crowded and not fast:
@@ -574,9 +598,13 @@ class Switch:
             sent = max(len(edited), eth.MIN_BODY) if copy.untagged else len(edited)
             wire = 8 + sent + 4 + 12 + (16 if out.trailer else 0)
             duration = math.ceil(wire / tb.bytes_per_cycle(out.speed))
+            before = self.egress_free[egress]
             self.egress_free[egress] = start + duration + (0 if fast else 16)
             self.egress_idle_from[egress] = None
-            if fast:
+            if unsure:
+                # Busy until the later of the two, so no later copy is given a fixed cycle
+                self.egress_free[egress] = max(before, self.egress_free[egress])
+            elif fast:
                 self.egress_idle_from[egress] = self.idle_after(egress, copy.fixed_cycle, edited,
                                                                 copy.untagged, out)
             copy.model_end = start + duration

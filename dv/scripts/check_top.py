@@ -186,9 +186,43 @@ class FrameMatcher:
         return best
 
 
-def check_frames(tally, expected, log):
+def tail_taken(frame, speed, phase):
+    """Cycle that counts for the fast path's idle rule: the strobe that takes /T/, or the next
+    one when /T/ is in lanes 13 to 15."""
+    position = frame.lane + 8 + len(frame.data)
+    cycle = strobe_after(frame.cycle, position // 16, speed, phase)
+    if position % 16 >= 13:
+        cycle = strobe_after(cycle, 1, speed, phase)
+    return cycle
+
+
+def unfix_busy_on_wire(expected, matcher, scenario):
+    """Where the model's schedule of buffered copies runs early, it may give a fixed cycle to a
+    copy whose egress was not idle. The idle rule is applied here to the copies seen on the
+    wire: a copy decided in D loses its fixed cycle when a copy of a frame decided before D
+    took its /T/ on the same egress after D - 2, or was still waiting then."""
+    phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
+    tails = {}
+    for copy, frame in matcher.matched:
+        speed = scenario["pcs"][str(frame.port)]["speed"]
+        decided = getattr(copy, "decided", copy.sof_cycle)
+        tails.setdefault(frame.port, []).append(
+            (decided, tail_taken(frame, speed, phase[frame.port]), copy.frame_id))
+    for copy, _ in matcher.matched:
+        if copy.fixed_cycle is None:
+            continue
+        decided = getattr(copy, "fast_decided", None) or copy.decided
+        if any(other < decided and tail > decided - 2 and ident != copy.frame_id
+               for other, tail, ident in tails.get(copy.egress, ())):
+            copy.fixed_cycle = None
+            copy.busy_on_wire = True
+
+
+def check_frames(tally, expected, log, scenario):
     matcher = FrameMatcher(expected, log)
     matcher.run()
+    if scenario.get("notes", {}).get("idle_from_wire"):
+        unfix_busy_on_wire(expected, matcher, scenario)
     latencies = []
     for copy, frame in matcher.matched:
         tally.check("bytes", True)
@@ -365,7 +399,8 @@ def check_ready_gaps(tally, expected, log, matcher, scenario):
         words = -(-(len(frame.data) + 16) // 16)
         read = words * 16 / rate
         arrived = log.rx_end.get(copy.frame_id)
-        buffered = (copy.fixed_cycle is None and copy.ingress < expected.num_ports
+        buffered = (copy.fixed_cycle is None and not getattr(copy, "busy_on_wire", False)
+                    and copy.ingress < expected.num_ports
                     and not (copy.loose or copy.cut_ok or frame.error) and arrived is not None)
         ahead_end = transferred.get(frame.port)
         ready = None
@@ -578,6 +613,8 @@ def counter_name(offset):
 def check_counters(tally, expected, log, scenario):
     """Counters read after the traffic: RX counts from the model, TX counts from the wire."""
     reads = [read for read in log.reads if reg.CNT_BASE <= read[2] < reg.CNT_BASE + 0x4000]
+    # Reads made while traffic still runs are judged by their case against a window
+    reads = reads[scenario.get("notes", {}).get("live_counter_reads", 0):]
     admissions = {}
     for low, high in zip(reads[0::2], reads[1::2]):
         port, offset = divmod(low[2] - reg.CNT_BASE, reg.CNT_STRIDE)
@@ -819,7 +856,7 @@ def main():
         tally.check("model", False, f"no single expected outcome: {reason}")
     check_bus(tally, expected, log, scenario)
     check_time(tally, expected, log)
-    matcher, latencies = check_frames(tally, expected, log)
+    matcher, latencies = check_frames(tally, expected, log, scenario)
     check_wire(tally, expected, log)
     check_ready_gaps(tally, expected, log, matcher, scenario)
     check_udp(tally, matcher)
