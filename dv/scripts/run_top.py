@@ -84,6 +84,8 @@ CASES += ("cpu_bound_mixed",)
 CASES += ("speed_jumbo_sweep",)
 # Two COMMITs around a fast-path decision
 CASES += ("fast_path_speed_commit",)
+# Table, settings, counter and time-base requests at random times under random traffic
+CASES += ("meet_random",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
