@@ -128,14 +128,6 @@ class Traffic:
                 at = max(end, at + self.rng.randrange(*spacing))
 
 
-class Tables:
-    """The table contents as the bus leaves them, to know each command's status."""
-
-    def __init__(self):
-        self.unicast = {}
-        self.multicast = {}
-
-
 def table_args(stimulus, vid, key, cycle, port=None, port_map=None):
     stimulus.write(reg.TBL_VID, vid, cycle=cycle)
     stimulus.write(reg.TBL_KEY_LO, key & 0xFFFFFFFF)
@@ -187,17 +179,17 @@ def set_up(stimulus, rng):
     for vid in VLANS:
         stimulus.vlan_write(vid, ALL_PORTS, rng.getrandbits(8))
     stimulus.vlan_write(PTP_VLAN, FAST_PORTS, rng.getrandbits(6))
-    tables = Tables()
+    # Roaming entries as the bus leaves them, so a lookup's port is read back only when found
+    tables = {}
     for vid in VLANS:
         for port in ETHERNET:
             stimulus.uc_insert(vid, packets.mac_bytes(station(port)), port)
         for index, mac in enumerate(ROAMING):
             stimulus.uc_insert(vid, packets.mac_bytes(mac), 1 + 2 * index)
-            tables.unicast[(vid, mac)] = 1 + 2 * index
+            tables[(vid, mac)] = 1 + 2 * index
         for group in GROUPS:
             port_map = random_map(rng)
             stimulus.mc_insert(vid, group, port_map)
-            tables.multicast[(vid, group)] = port_map
     stimulus.mc_insert(1, TRAP_GROUP, (1 << 2) | (1 << 4) | (1 << 6))
     stimulus.write(reg.TB_PPS_CTRL, (PPS_WIDTH << 16) | 1)
     # A first step leaves room for negative adjusts
@@ -217,12 +209,12 @@ def table_event(stimulus, traffic, tables, rng, cycle):
         if rng.random() < 0.35:
             table_args(stimulus, vid, key, cycle - 30)
             operation = reg.TBL_OP_DELETE
-            tables.unicast.pop((vid, mac), None)
+            tables.pop((vid, mac), None)
         else:
             port = rng.choice(list(ETHERNET))
             table_args(stimulus, vid, key, cycle - 30, port=port)
             operation = reg.TBL_OP_INSERT
-            tables.unicast[(vid, mac)] = port
+            tables[(vid, mac)] = port
         table = reg.TBL_UC
 
         def send(ingress, at):
@@ -232,12 +224,10 @@ def table_event(stimulus, traffic, tables, rng, cycle):
         if rng.random() < 0.3:
             table_args(stimulus, vid, group, cycle - 30)
             operation = reg.TBL_OP_DELETE
-            tables.multicast.pop((vid, group), None)
         else:
             port_map = random_map(rng)
             table_args(stimulus, vid, group, cycle - 30, port_map=port_map)
             operation = reg.TBL_OP_INSERT
-            tables.multicast[(vid, group)] = port_map
         table = reg.TBL_MC
 
         def send(ingress, at):
@@ -277,7 +267,7 @@ def lookup_event(stimulus, tables, rng, cycle):
     table_args(stimulus, vid, int.from_bytes(packets.mac_bytes(mac), "big"), cycle)
     stimulus.write(reg.TBL_CMD, reg.TBL_OP_LOOKUP | (reg.TBL_UC << 4) | (1 << 8))
     stimulus.poll(reg.TBL_STATUS, 0x3, 0x2)
-    stimulus.read(reg.TBL_PORT, check=(vid, mac) in tables.unicast)
+    stimulus.read(reg.TBL_PORT, check=(vid, mac) in tables)
 
 
 def commit_event(stimulus, traffic, rng, cycle):
