@@ -119,9 +119,10 @@ class Traffic:
                                      size=self.rng.choice((1400, 1518, 1522, 1600, 2000)))
             cycle += int(self.rng.expovariate(1 / BACKGROUND_IDLE[speed])) + 1
 
-    def burst(self, cycle, send, senders=3, before=60, after=120, spacing=(18, 36)):
+    def burst(self, cycle, send, senders=3, before=60, after=120, spacing=(18, 36),
+              ingresses=None):
         """Short frames from a few ingresses across a bus event at the given cycle."""
-        for ingress in self.rng.sample(list(ETHERNET), senders):
+        for ingress in ingresses or self.rng.sample(list(ETHERNET), senders):
             at = cycle - before + self.rng.randrange(spacing[1])
             while at < cycle + after:
                 end = send(ingress, at)
@@ -236,7 +237,8 @@ def table_event(stimulus, traffic, tables, rng, cycle):
             return traffic.group(ingress, at, group, size=rng.randrange(64, 200))
     stimulus.write(reg.TBL_CMD, operation | (table << 4) | (1 << 8), cycle=cycle)
     stimulus.poll(reg.TBL_STATUS, 0x3, 0x2)
-    traffic.burst(cycle, send)
+    # A 10G sender always, so that commands fall between the early and final decisions
+    traffic.burst(cycle, send, ingresses=rng.sample(range(6), 2) + [rng.choice((6, 7))])
 
 
 def vlan_event(stimulus, traffic, rng, cycle):
@@ -604,11 +606,26 @@ def check_exercised(tally, expected, log, scenario):
         straddled += any(sof < commit < log.rx_end.get(ident, sof)
                          for ident, (_, sof, _) in log.rx.items())
     oversize = sum(1 for result in expected.results.values() if result.get("error") == "oversize")
+    # 10G frames whose early decision (V1 + 3) and final decision (taken here as V3 + 3, which
+    # the interface does not state) lie on either side of a command's write or done poll
+    commands = [done for _, done, address, *_ in log.writes if address == reg.TBL_CMD]
+    polls = sorted(done for _, done, address, *_ in log.polls if address == reg.TBL_STATUS)
+    split = 0
+    for ident in expected.either_results:
+        port, sof, _ = log.rx[ident]
+        if scenario["pcs"][str(port)]["speed"] != SPEED_10G:
+            continue
+        phase = scenario["pcs"][str(port)]["rx_phase"]
+        early = tb.strobe_after(sof, 1, SPEED_10G, phase) + tb.DECISION_DELAY
+        final = tb.strobe_after(sof, 3, SPEED_10G, phase) + tb.DECISION_DELAY
+        for written in commands:
+            finished = next((cycle for cycle in polls if cycle > written), written)
+            split += early <= finished and final >= written
     stamped = sum(1 for copy in expected.copies if copy.uses_time())
     print(f"meetings: {len(expected.either_results)} frames on both sides of a table command, "
           f"{straddled} of {len(commits)} commits during a frame, {len(steps)} steps, "
           f"{len(adjusts)} adjusts, {oversize} oversize frames, {stamped} copies stamped or "
-          "corrected")
+          f"corrected, {split} 10G frames whose two decisions may straddle a command")
     tally.check("exercised", len(expected.either_results) >= 10,
                 f"only {len(expected.either_results)} frames met a table command on both sides")
     tally.check("exercised", straddled >= 3, f"only {straddled} commits fell inside a frame")
