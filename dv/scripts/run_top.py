@@ -87,6 +87,8 @@ CASES += ("fast_path_speed_commit",)
 # Stops of an egress while a fast-path copy to it is held for a speed rise
 CASES += ("stop_speed_hold",)
 CASES += ("hold_bad_frames",)
+# Table, settings, counter and time-base requests at random times under random traffic
+CASES += ("meet_random",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
