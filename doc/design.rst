@@ -1739,8 +1739,8 @@ failure.
        ``tg_ibm_chk`` (``a_order``) at each copy's start
    * - a cut-through frame never underruns its egress
      - ``underrun_cut_through`` and ``underrun_rows_kept``
-     - bounded, depth 22, which holds fast-path copies only, also with speed
-       committed at any cycle (``underrun_speed``). Copies cut
+     - bounded, depth 22, which holds fast-path copies only, and depth 24
+       with speed committed at any cycle (``underrun_speed``). Copies cut
        through from the buffer on their prefill are bounded to depth 58 in
        the buffered model (``underrun_buffered_early`` and
        ``underrun_buffered``).
@@ -1812,9 +1812,10 @@ same step, and the egress's pattern turned to 25G in step 11, while it was
 still between frames. The copy launched in step 11, at its SOF plus 12, and
 the third 25G strobe after it found the egress FIFO empty. With the hold of
 *Speed changes* the harness's sink holds the copy as the framer does, and the
-task is bounded to depth 22. It used to run to 24, but on the present RTL
-step 22 alone took about 6 minutes at a load of about 30, so depth 24 no
-longer fits the CPU limit (a known issue).
+task is bounded to depth 24. It runs ``bmc3`` with CaDiCaL as its SAT solver
+(``bmc3 -c``). With ABC's default solver the same task took 501 seconds of
+CPU time to depth 22 and ran past the CPU limit at step 23, while with
+CaDiCaL it takes 258 seconds to depth 24, both at a load of about 35.
 
 The round bound is checked on the arbiter alone against the watch and
 reservation that the arbiter keeps per ingress. A copy waits from the cycle
@@ -2079,7 +2080,7 @@ case, with every other behaviour of the harness up to the same cycle.
      - steps 0 to 44 and 45 to 57, past a launch of a copy cut through from
        the buffer on its prefill (step 51) and the strobe after it
    * - ``underrun_speed``
-     - 22
+     - 24
      - past the end of a cut-through copy (step 15) and the step of the
        counterexample that a speed change between a fast grant and its launch
        gave before the hold (step 15)
@@ -2220,7 +2221,8 @@ These are the results of the last run of ``make formal FORMAL_JOBS=2`` on this
 tree, on the shared 8-core machine at a load of about 30 from other work. It
 took about 61 minutes of wall time, two tasks at a time, and failed on
 ``underrun_speed``, which ran into the CPU limit at depth 24. Its row is from
-a run of that task alone at depth 22 after it. The three tasks of the
+a later run of that task alone at depth 24 with CaDiCaL as the solver of
+``bmc3``. The three tasks of the
 buffered model were added while the run was going and were run by name
 beside it (``run_formal.py underrun_buffered_early underrun_buffered
 reach_buffered``). Every task stays within the CPU limit of 900 seconds
@@ -2277,10 +2279,11 @@ its turn at the crossbar input. The other switch tasks were not run again.
      - 139
      - 397
    * - ``underrun_speed``
-     - bounded to depth 22, run by name after the failure at depth 24 (950 seconds of CPU time)
-     - 480
-     - 616
-     - 775
+     - bounded to depth 24 with ``bmc3 -c``, run by name after the failure at depth 24
+       with the default solver (950 seconds of CPU time)
+     - 258
+     - 636
+     - 757
    * - ``order``
      - bounded to depth 24
      - 367

@@ -1,18 +1,20 @@
 # Underrun of the switching subsystem with every port's speed committed freely
 # after reset. The harness is read with FREE_SPEED set by run_formal.py into
 # the model below.
+# bmc3 runs with CaDiCaL (-c), because with ABC's default solver the task ran
+# past the CPU limit at step 23.
 
 [tasks]
 underrun_speed
 
 [options]
 mode bmc
-depth 22
+depth 24
 multiclock off
 aigsmt none
 
 [engines]
-abc bmc3
+abc bmc3 -c
 
 [script]
 read_rtlil tg_formal_speed.il
