@@ -1675,7 +1675,7 @@ it reaches the switch's. The arbiter harness ``dv/formal/tg_formal_arb_top.sv``
 holds the arbiter alone, with free requests, releases and egress state, which
 is small enough for proofs without a depth limit.
 
-The switch harness is read into five models by parameters. The plain model
+The switch harness is read into six models by parameters. The plain model
 holds every setting at its reset value. The stored model sets every port to
 25G and store-and-forward (``ALL_25G``, ``ALL_STORE_AND_FORWARD``). The speed
 model lets each port's speed be committed at any cycle (``FREE_SPEED``), and
@@ -1684,7 +1684,12 @@ sequence numbers (``MARKS``), for the order attempt below. The buffered model
 is the narrowest. It sends one frame from port 0 for egress 1 with every port
 at 10G and in cut-through mode, and its egresses are never idle to the fast
 path, so that the copy is read from the buffer and cut through on its
-prefill (see `Depth and reach`_).
+prefill (see `Depth and reach`_). The swept model is the plain model in which
+no frame starts before the free-list sweep of its buffer manager has ended
+(``START_AFTER_SWEEP``). This is what the switch does, because its receive
+MACs take no word before ``init_done``, which waits for every buffer
+manager's sweep. The plain model lets frames arrive during the sweep as
+well, and its tasks keep covering them.
 
 Each property is written twice. The harness form is a set of immediate
 assertions with the ghost state it needs, because the proof flow reads no
@@ -1712,7 +1717,8 @@ failure.
      - checker in simulation
    * - every page returns to the free list exactly once and none leaks
      - ``pages_*`` (``tg_formal_pages``, bound in each buffer manager)
-     - bounded, depth 26, after two attempts without a depth limit
+     - bounded, depth 26, after two attempts without a depth limit, and
+       depth 27 in the swept model, which covers a handover
      - ``tg_page_life_chk`` (``a_page_pop_free``, ``a_page_writer_push_owned``,
        ``a_page_queues_push_owned``, ``a_page_push_once``,
        ``a_page_push_not_popped``, ``a_page_counted``,
@@ -1728,19 +1734,22 @@ failure.
        ``a_grant_free_egress``)
    * - every granted frame leaves whole
      - ``whole_*``
-     - bounded, depth 22, and depth 32 with every port at 25G and in
-       store-and-forward mode, which covers a handover
+     - bounded, depth 22, depth 27 in the swept model and depth 32 with
+       every port at 25G and in store-and-forward mode, the last two of
+       which cover a handover
      - ``tg_transfer_chk`` (``a_header_starts_transfer`` to
        ``a_transfer_ends``)
    * - order holds per ingress, egress and class
      - ``order_per_class``, and ``marked_order`` in the marks model
-     - bounded, depth 24, after two attempts without a depth limit
+     - bounded, depth 24, after two attempts without a depth limit, and
+       depth 27 in the swept model, which covers a handover
      - ``tg_transfer_chk`` (``a_order_per_class``) at the egress and
        ``tg_ibm_chk`` (``a_order``) at each copy's start
    * - a cut-through frame never underruns its egress
      - ``underrun_cut_through`` and ``underrun_rows_kept``
-     - bounded, depth 22, which holds fast-path copies only, and depth 24
-       with speed committed at any cycle (``underrun_speed``). Copies cut
+     - bounded, depth 22, which holds fast-path copies only, depth 24
+       with speed committed at any cycle (``underrun_speed``) and depth 27
+       in the swept model (``underrun_swept``). Copies cut
        through from the buffer on their prefill are bounded to depth 58 in
        the buffered model (``underrun_buffered_early`` and
        ``underrun_buffered``).
@@ -1953,7 +1962,8 @@ design as it is.
        and start of the next frame are chosen freely. A frame under 64 bytes
        carries the error flag, as the receive MAC marks runts. The header comes
        1 to 3 cycles after the SOF cycle it carries and the first data word by
-       cycle 5.
+       cycle 5. In the swept model a header comes only once the free-list sweep
+       of its buffer manager has ended.
    * - lookup result
      - The first result of a frame comes 7 or 8 cycles after its SOF and after
        its first data word, as the top-level runs show. At 25G it is final. At
@@ -2084,6 +2094,10 @@ case, with every other behaviour of the harness up to the same cycle.
      - past the end of a cut-through copy (step 15) and the step of the
        counterexample that a speed change between a fast grant and its launch
        gave before the hold (step 15)
+   * - ``pages_swept``, ``whole_swept``, ``order_swept``,
+       ``underrun_swept``
+     - 27
+     - past a handover (step 26 in the swept model)
 
 The depths do not reach every state that the properties are about. Three of
 them matter most.
@@ -2110,8 +2124,17 @@ them matter most.
   alone, about twice the step before, so depth 29 was out of reach of the CPU
   limit. The plain model does not reach a handover within 26 steps
   (``reach_handover_switch``, a known issue), so ``whole``, ``order``,
-  ``pages`` and ``underrun`` see none. No underrun proof sees a handover,
-  because the buffered model below sends one frame. The arbiter alone
+  ``pages`` and ``underrun`` see none. The swept model reaches one at step 26
+  (``reach_handover_swept``), and its four tasks run to depth 27, so page
+  life, whole frames, order and underrun each hold across a handover there.
+  Frames in the swept model start at step 10 at the earliest, so the steps
+  that the plain model spends on frames that arrive during the sweep go to
+  later frames instead, and depth 27 fits the CPU limit with CaDiCaL.
+  Both copies of a handover are read from the buffer, because only a read
+  stream gives the ending notice, and neither launches before its end within
+  27 steps (see below), so ``underrun_swept`` covers a handover but checks no
+  cut-through copy behind one. The buffered model below sends one frame and
+  sees no handover. The arbiter alone
   reaches a handover at step 7, where exclusive egress and the round bound
   are proved without a depth limit.
 
@@ -2205,6 +2228,9 @@ only when it fails within the depth:
      - on the plain model, an egress granted behind an ending copy is
        handed over at its release (not reached within 26 steps, a known
        issue)
+   * - ``reach_handover_swept``
+     - on the swept model, an egress granted behind an ending copy is
+       handed over at its release
    * - ``reach_passes``
      - on the arbiter alone, the egress of a ready reservation is granted to
        other ingresses three times, so the egress share of the round bound
@@ -2234,6 +2260,14 @@ out well above those of an idle machine (``whole`` took 473 seconds against
 seconds of CPU time here, so on 8 idle cores with three tasks at a time the
 target should take well under the half hour that CI allows it, but that run
 was not timed.
+
+The five tasks of the swept model came after that run as well. They were run
+by name, two at a time, at a load of about 24 (``run_formal.py whole_swept
+pages_swept order_swept underrun_swept reach_handover_swept``), and all of
+them run ``bmc3`` with CaDiCaL. In a trial to depth 29 at a load of about
+40, ``whole_swept`` spent 154 seconds of ABC's clock on step 26 alone, and we
+stopped the trial in step 27 for time. So the depths stay at 27, where every
+task keeps a wide margin to the CPU limit.
 
 The claim of the CPU egress came after that run. Its tasks and the other
 arbiter tasks were then run again alone on the arbiter with the claim, two at
@@ -2284,6 +2318,26 @@ its turn at the crossbar input. The other switch tasks were not run again.
      - 258
      - 636
      - 757
+   * - ``whole_swept``
+     - bounded to depth 27, run by name
+     - 256
+     - 276
+     - 815
+   * - ``pages_swept``
+     - bounded to depth 27, run by name
+     - 186
+     - 204
+     - 785
+   * - ``order_swept``
+     - bounded to depth 27, run by name
+     - 165
+     - 177
+     - 803
+   * - ``underrun_swept``
+     - bounded to depth 27, run by name
+     - 132
+     - 143
+     - 779
    * - ``order``
      - bounded to depth 24
      - 367
@@ -2359,6 +2413,11 @@ its turn at the crossbar input. The other switch tasks were not run again.
      - 121
      - 194
      - 775
+   * - ``reach_handover_swept``
+     - reached at step 26, run by name
+     - 91
+     - 99
+     - 783
    * - ``reach_passes``
      - reached at step 21
      - 59

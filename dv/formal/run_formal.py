@@ -20,6 +20,7 @@ ARBITER = "dv/formal/tg_arbiter.sby"
 SPEED = "dv/formal/tg_switch_speed.sby"
 INDUCTION = "dv/formal/tg_switch_induction.sby"
 BUFFERED = "dv/formal/tg_switch_buffered.sby"
+SWEPT = "dv/formal/tg_switch_swept.sby"
 KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
 
 # Task, proof file, what it shows, and whether it must hold or must fail.
@@ -41,6 +42,17 @@ PROPERTIES = (
     ("underrun_speed", SPEED,
      "a cut-through frame never underruns its egress, with speed committed at any cycle",
      "hold"),
+    ("whole_swept", SWEPT,
+     "every granted frame leaves whole (frames start after the free-list sweep)", "hold"),
+    ("pages_swept", SWEPT,
+     "every page returns to the free list exactly once and none leaks (frames start after "
+     "the free-list sweep)", "hold"),
+    ("order_swept", SWEPT,
+     "order holds per ingress, egress and class (frames start after the free-list sweep)",
+     "hold"),
+    ("underrun_swept", SWEPT,
+     "a cut-through frame never underruns its egress (frames start after the free-list "
+     "sweep)", "hold"),
     ("order", SWITCH, "order holds per ingress, egress and class", "hold"),
     ("pages", SWITCH,
      "every page returns to the free list exactly once and none leaks", "hold"),
@@ -74,6 +86,9 @@ PROPERTIES = (
      "reach"),
     ("reach_handover_switch", SWITCH,
      "an egress granted behind an ending copy is handed over at its release", "reach"),
+    ("reach_handover_swept", SWEPT,
+     "an egress granted behind an ending copy is handed over at its release (frames start "
+     "after the free-list sweep)", "reach"),
     ("reach_passes", ARBITER,
      "a ready reservation's egress goes to other ingresses three times (arbiter alone)", "reach"),
     ("pages_pdr", INDUCTION, "page life without a depth limit, by PDR", "attempt"),
@@ -129,6 +144,7 @@ MODELS = {
     "tg_formal_buffered.il": ("-G ACTIVE_PORTS=1 -G EGRESS_PORTS=2 -G FRAME_LIMIT=1 "
                               "-G ALL_10G=1 -G ALL_CUT_THROUGH=1 -G MTU_LIMIT=160 "
                               "-G FIXED_RX_PHASE=1 -G EGRESS_NEVER_IDLE=1"),
+    "tg_formal_swept.il": "-G START_AFTER_SWEEP=1",
 }
 # Models that each proof file reads
 PROOF_MODELS = {
@@ -137,6 +153,7 @@ PROOF_MODELS = {
     SPEED: ("tg_formal_speed.il",),
     INDUCTION: ("tg_formal_top.il", "tg_formal_marks.il"),
     BUFFERED: ("tg_formal_buffered.il",),
+    SWEPT: ("tg_formal_swept.il",),
 }
 
 

@@ -23,6 +23,8 @@ module tg_formal_source
     input logic [LEN_W-1:0] mtu,
     input logic [CYCLE_W-1:0] cycle_now,
     input logic [5:0] phase,
+    // Whether a frame may start in this cycle
+    input logic start_allowed,
 
     // Free choices
     input logic any_start,
@@ -114,7 +116,8 @@ module tg_formal_source
   assign mtu_words = WORD_CNT_W'((mtu + LEN_W'(15)) >> 4);
   // The gap and preamble before a frame take at least one cycle of the
   // pattern, and the header itself comes on any cycle
-  assign header = rst_n && !body_q && decided_q && !gap_q && any_start && !limit_reached;
+  assign header = rst_n && !body_q && decided_q && !gap_q && any_start && start_allowed &&
+      !limit_reached;
   assign data = body_q && slot;
   assign last = data && (any_end || (beats_q + 1'b1 == mtu_words));
   assign short_frame = (LEN_W'(beats_q) << 4) + LEN_W'(any_nbytes) < LEN_W'(FRAME_MIN);

@@ -32,7 +32,12 @@ module tg_formal_top
     parameter bit EGRESS_NEVER_IDLE = 1'b0,
     // Order checked between two marked frames of ingress 0 instead of by
     // sequence number, which holds for any number of frames
-    parameter bit MARKS = 1'b0
+    parameter bit MARKS = 1'b0,
+    // No frame starts before its buffer manager's free-list sweep has ended,
+    // as in the switch, whose receive MACs take no word before init_done,
+    // which waits for every sweep. The proof's steps then go to admitted
+    // frames.
+    parameter bit START_AFTER_SWEEP = 1'b0
 ) (
     input logic clk,
 
@@ -274,10 +279,10 @@ module tg_formal_top
       tg_beat_t rx_beat;
       logic [CYCLE_W-1:0] rx_sof_cycle;
       tg_fwd_t fwd;
+      logic init_done;
       // Outputs that the proofs do not follow
       // verilator lint_off UNUSEDSIGNAL
       logic [PAGE_CNT_W-1:0] free_pages;
-      logic init_done;
       tg_ibm_evt_t ibm_stats_event;
       logic [NUM_XPORTS-1:0] ibm_busy_map;
       // verilator lint_on UNUSEDSIGNAL
@@ -301,6 +306,7 @@ module tg_formal_top
           .mtu(mtu_q[port]),
           .cycle_now(cycle_q),
           .phase(rx_phase_q[port]),
+          .start_allowed(!START_AFTER_SWEEP || init_done),
           .any_start(any_start[port]),
           .any_end(any_end[port]),
           .any_nbytes(any_nbytes[port]),
