@@ -2122,10 +2122,11 @@ them matter most.
   depth 32, covers a handover. Page life and order in the stored model were
   tried as well, but ``pages`` there took 153 seconds of CPU time for step 24
   alone, about twice the step before, so depth 29 was out of reach of the CPU
-  limit. The plain model does not reach a handover within 26 steps
-  (``reach_handover_switch``, a known issue), so ``whole``, ``order``,
-  ``pages`` and ``underrun`` see none. The swept model reaches one at step 26
-  (``reach_handover_swept``), and its four tasks run to depth 27, so page
+  limit. The plain model reaches a handover at step 26
+  (``reach_handover_switch``), past the depths of ``whole``, ``order``,
+  ``pages`` and ``underrun``, which therefore see none. The swept model
+  reaches one at step 26 too (``reach_handover_swept``), and its four tasks
+  run to depth 27, so page
   life, whole frames, order and underrun each hold across a handover there.
   Frames in the swept model start at step 10 at the earliest, so the steps
   that the plain model spends on frames that arrive during the sweep go to
@@ -2226,8 +2227,7 @@ only when it fails within the depth:
        granted behind an ending copy is handed over at its release
    * - ``reach_handover_switch``
      - on the plain model, an egress granted behind an ending copy is
-       handed over at its release (not reached within 26 steps, a known
-       issue)
+       handed over at its release
    * - ``reach_handover_swept``
      - on the swept model, an egress granted behind an ending copy is
        handed over at its release
@@ -2409,10 +2409,12 @@ its turn at the crossbar input. The other switch tasks were not run again.
      - 112
      - 776
    * - ``reach_handover_switch``
-     - not reached within depth 26, a known issue
-     - 121
-     - 194
-     - 775
+     - reached at step 26 with ``bmc3 -c``, run by name after the swept
+       model (not reached within depth 26 with the default solver, 121
+       seconds)
+     - 118
+     - 129
+     - 772
    * - ``reach_handover_swept``
      - reached at step 26, run by name
      - 91

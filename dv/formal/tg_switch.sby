@@ -4,6 +4,8 @@
 # No task may run deeper than 32 steps, the rows kept by the RAM models.
 # The reach tasks each keep one assertion that must fail within the depth,
 # which shows that the case behind a property above can happen there.
+# The handover task runs bmc3 with CaDiCaL (-c), which finds the handover at
+# step 26 in about two minutes of CPU time.
 
 [tasks]
 pages
@@ -30,12 +32,22 @@ reach_second: depth 24
 reach_cut_end: depth 26
 reach_quiet: depth 26
 reach_full: depth 26
-reach_handover_switch: depth 26
+reach_handover_switch: depth 27
 multiclock off
 aigsmt none
 
 [engines]
-abc bmc3
+pages: abc bmc3
+whole: abc bmc3
+order: abc bmc3
+underrun: abc bmc3
+env: abc bmc3
+reach_stored: abc bmc3
+reach_second: abc bmc3
+reach_cut_end: abc bmc3
+reach_quiet: abc bmc3
+reach_full: abc bmc3
+reach_handover_switch: abc bmc3 -c
 
 [script]
 read_rtlil tg_formal_top.il
