@@ -1718,7 +1718,7 @@ failure.
    * - every page returns to the free list exactly once and none leaks
      - ``pages_*`` (``tg_formal_pages``, bound in each buffer manager)
      - bounded, depth 26, after two attempts without a depth limit, and
-       depth 27 in the swept model, which covers a handover
+       depth 27 in the swept model, which reaches a handover's release
      - ``tg_page_life_chk`` (``a_page_pop_free``, ``a_page_writer_push_owned``,
        ``a_page_queues_push_owned``, ``a_page_push_once``,
        ``a_page_push_not_popped``, ``a_page_counted``,
@@ -1734,15 +1734,16 @@ failure.
        ``a_grant_free_egress``)
    * - every granted frame leaves whole
      - ``whole_*``
-     - bounded, depth 22, depth 27 in the swept model and depth 32 with
-       every port at 25G and in store-and-forward mode, the last two of
-       which cover a handover
+     - bounded, depth 22, depth 27 in the swept model, which reaches a
+       handover's release, and depth 32 with every port at 25G and in
+       store-and-forward mode, which covers a handover
      - ``tg_transfer_chk`` (``a_header_starts_transfer`` to
        ``a_transfer_ends``)
    * - order holds per ingress, egress and class
      - ``order_per_class``, and ``marked_order`` in the marks model
      - bounded, depth 24, after two attempts without a depth limit, and
-       depth 27 in the swept model, which covers a handover
+       depth 30 in the swept model (``order_swept`` and
+       ``order_swept_late``), which covers a handover
      - ``tg_transfer_chk`` (``a_order_per_class``) at the egress and
        ``tg_ibm_chk`` (``a_order``) at each copy's start
    * - a cut-through frame never underruns its egress
@@ -2097,7 +2098,11 @@ case, with every other behaviour of the harness up to the same cycle.
    * - ``pages_swept``, ``whole_swept``, ``order_swept``,
        ``underrun_swept``
      - 27
-     - past a handover (step 26 in the swept model)
+     - past the release of a handover (step 26 in the swept model)
+   * - ``order_swept_late``
+     - 30
+     - steps 27 to 29, past the header of the copy behind a handover
+       (step 29)
 
 The depths do not reach every state that the properties are about. Three of
 them matter most.
@@ -2127,14 +2132,26 @@ them matter most.
   ``pages`` and ``underrun``, which therefore see none. The swept model
   reaches one at step 26 too (``reach_handover_swept``), and its four tasks
   run to depth 27, so page
-  life, whole frames, order and underrun each hold across a handover there.
+  life, whole frames, order and underrun hold in runs up to the release that
+  hands the egress over, and through the grant held behind the ending copy.
+  What follows the release lies past depth 27, because the crossbar takes two
+  cycles. The ending copy's end beat, which enters the crossbar in the cycle
+  of the release, reaches the egress checks at step 28, and the next copy's
+  header at step 29 (worked out from the crossbar's two stages, not read
+  from a trace). ``order_swept_late`` checks order in steps 27 to 29
+  alone (``bmc3 -S 27``), as the buffered model's tasks do, so order is
+  bounded to depth 30 there and covers the header behind a handover.
+  ``whole_swept`` and ``pages_swept`` do not check these beats. A run of
+  the ``whole_*`` assertions over steps 27 to 29 in the same way passed once,
+  but in 887 seconds of CPU time, too close to the CPU limit to be a task of
+  ``make formal``.
   Frames in the swept model start at step 10 at the earliest, so the steps
   that the plain model spends on frames that arrive during the sweep go to
   later frames instead, and depth 27 fits the CPU limit with CaDiCaL.
   Both copies of a handover are read from the buffer, because only a read
   stream gives the ending notice, and neither launches before its end within
-  27 steps (see below), so ``underrun_swept`` covers a handover but checks no
-  cut-through copy behind one. The buffered model below sends one frame and
+  27 steps (see below), so ``underrun_swept`` checks no cut-through copy
+  behind a handover. The buffered model below sends one frame and
   sees no handover. The arbiter alone
   reaches a handover at step 7, where exclusive egress and the round bound
   are proved without a depth limit.
@@ -2267,7 +2284,13 @@ pages_swept order_swept underrun_swept reach_handover_swept``), and all of
 them run ``bmc3`` with CaDiCaL. In a trial to depth 29 at a load of about
 40, ``whole_swept`` spent 154 seconds of ABC's clock on step 26 alone, and we
 stopped the trial in step 27 for time. So the depths stay at 27, where every
-task keeps a wide margin to the CPU limit.
+task keeps a wide margin to the CPU limit. ``order_swept_late`` was run by
+name after them, alone. The six tasks add about 1,430 seconds of CPU time to
+``make formal``, while ``underrun_speed`` at depth 24 takes about 220 fewer
+than it did at depth 22 with the default solver. The run of the ``whole_*``
+assertions over steps 27 to 29 (887 seconds) and a first run of
+``order_swept_late`` (574 seconds) were made with ``sby`` alone under the
+same CPU limit, beside each other.
 
 The claim of the CPU egress came after that run. Its tasks and the other
 arbiter tasks were then run again alone on the arbiter with the claim, two at
@@ -2323,6 +2346,11 @@ its turn at the crossbar input. The other switch tasks were not run again.
      - 256
      - 276
      - 815
+   * - ``order_swept_late``
+     - bounded to depth 30 (steps 27 to 29), run by name
+     - 595
+     - 620
+     - 799
    * - ``pages_swept``
      - bounded to depth 27, run by name
      - 186

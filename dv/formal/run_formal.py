@@ -42,6 +42,9 @@ PROPERTIES = (
     ("underrun_speed", SPEED,
      "a cut-through frame never underruns its egress, with speed committed at any cycle",
      "hold"),
+    ("order_swept_late", SWEPT,
+     "order holds per ingress, egress and class (frames start after the free-list sweep, "
+     "steps 27 to 29)", "hold"),
     ("whole_swept", SWEPT,
      "every granted frame leaves whole (frames start after the free-list sweep)", "hold"),
     ("pages_swept", SWEPT,
