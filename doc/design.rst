@@ -1675,7 +1675,7 @@ it reaches the switch's. The arbiter harness ``dv/formal/tg_formal_arb_top.sv``
 holds the arbiter alone, with free requests, releases and egress state, which
 is small enough for proofs without a depth limit.
 
-The switch harness is read into five models by parameters. The plain model
+The switch harness is read into six models by parameters. The plain model
 holds every setting at its reset value. The stored model sets every port to
 25G and store-and-forward (``ALL_25G``, ``ALL_STORE_AND_FORWARD``). The speed
 model lets each port's speed be committed at any cycle (``FREE_SPEED``), and
@@ -1684,7 +1684,12 @@ sequence numbers (``MARKS``), for the order attempt below. The buffered model
 is the narrowest. It sends one frame from port 0 for egress 1 with every port
 at 10G and in cut-through mode, and its egresses are never idle to the fast
 path, so that the copy is read from the buffer and cut through on its
-prefill (see `Depth and reach`_).
+prefill (see `Depth and reach`_). The swept model is the plain model in which
+no frame starts before the free-list sweep of its buffer manager has ended
+(``START_AFTER_SWEEP``). This is what the switch does, because its receive
+MACs take no word before ``init_done``, which waits for every buffer
+manager's sweep. The plain model lets frames arrive during the sweep as
+well, and its tasks keep covering them.
 
 Each property is written twice. The harness form is a set of immediate
 assertions with the ghost state it needs, because the proof flow reads no
@@ -1712,7 +1717,8 @@ failure.
      - checker in simulation
    * - every page returns to the free list exactly once and none leaks
      - ``pages_*`` (``tg_formal_pages``, bound in each buffer manager)
-     - bounded, depth 26, after two attempts without a depth limit
+     - bounded, depth 26, after two attempts without a depth limit, and
+       depth 27 in the swept model, which reaches a handover's release
      - ``tg_page_life_chk`` (``a_page_pop_free``, ``a_page_writer_push_owned``,
        ``a_page_queues_push_owned``, ``a_page_push_once``,
        ``a_page_push_not_popped``, ``a_page_counted``,
@@ -1728,19 +1734,23 @@ failure.
        ``a_grant_free_egress``)
    * - every granted frame leaves whole
      - ``whole_*``
-     - bounded, depth 22, and depth 32 with every port at 25G and in
+     - bounded, depth 22, depth 27 in the swept model, which reaches a
+       handover's release, and depth 32 with every port at 25G and in
        store-and-forward mode, which covers a handover
      - ``tg_transfer_chk`` (``a_header_starts_transfer`` to
        ``a_transfer_ends``)
    * - order holds per ingress, egress and class
      - ``order_per_class``, and ``marked_order`` in the marks model
-     - bounded, depth 24, after two attempts without a depth limit
+     - bounded, depth 24, after two attempts without a depth limit, and
+       depth 30 in the swept model (``order_swept`` and
+       ``order_swept_late``), which covers a handover
      - ``tg_transfer_chk`` (``a_order_per_class``) at the egress and
        ``tg_ibm_chk`` (``a_order``) at each copy's start
    * - a cut-through frame never underruns its egress
      - ``underrun_cut_through`` and ``underrun_rows_kept``
-     - bounded, depth 22, which holds fast-path copies only, also with speed
-       committed at any cycle (``underrun_speed``). Copies cut
+     - bounded, depth 22, which holds fast-path copies only, depth 24
+       with speed committed at any cycle (``underrun_speed``) and depth 27
+       in the swept model (``underrun_swept``). Copies cut
        through from the buffer on their prefill are bounded to depth 58 in
        the buffered model (``underrun_buffered_early`` and
        ``underrun_buffered``).
@@ -1812,9 +1822,10 @@ same step, and the egress's pattern turned to 25G in step 11, while it was
 still between frames. The copy launched in step 11, at its SOF plus 12, and
 the third 25G strobe after it found the egress FIFO empty. With the hold of
 *Speed changes* the harness's sink holds the copy as the framer does, and the
-task is bounded to depth 22. It used to run to 24, but on the present RTL
-step 22 alone took about 6 minutes at a load of about 30, so depth 24 no
-longer fits the CPU limit (a known issue).
+task is bounded to depth 24. It runs ``bmc3`` with CaDiCaL as its SAT solver
+(``bmc3 -c``). With ABC's default solver the same task took 501 seconds of
+CPU time to depth 22 and ran past the CPU limit at step 23, while with
+CaDiCaL it takes 258 seconds to depth 24, both at a load of about 35.
 
 The round bound is checked on the arbiter alone against the watch and
 reservation that the arbiter keeps per ingress. A copy waits from the cycle
@@ -1952,7 +1963,8 @@ design as it is.
        and start of the next frame are chosen freely. A frame under 64 bytes
        carries the error flag, as the receive MAC marks runts. The header comes
        1 to 3 cycles after the SOF cycle it carries and the first data word by
-       cycle 5.
+       cycle 5. In the swept model a header comes only once the free-list sweep
+       of its buffer manager has ended.
    * - lookup result
      - The first result of a frame comes 7 or 8 cycles after its SOF and after
        its first data word, as the top-level runs show. At 25G it is final. At
@@ -2079,10 +2091,18 @@ case, with every other behaviour of the harness up to the same cycle.
      - steps 0 to 44 and 45 to 57, past a launch of a copy cut through from
        the buffer on its prefill (step 51) and the strobe after it
    * - ``underrun_speed``
-     - 22
+     - 24
      - past the end of a cut-through copy (step 15) and the step of the
        counterexample that a speed change between a fast grant and its launch
        gave before the hold (step 15)
+   * - ``pages_swept``, ``whole_swept``, ``order_swept``,
+       ``underrun_swept``
+     - 27
+     - past the release of a handover (step 26 in the swept model)
+   * - ``order_swept_late``
+     - 30
+     - steps 27 to 29, past the header of the copy behind a handover
+       (step 29)
 
 The depths do not reach every state that the properties are about. Three of
 them matter most.
@@ -2107,10 +2127,32 @@ them matter most.
   depth 32, covers a handover. Page life and order in the stored model were
   tried as well, but ``pages`` there took 153 seconds of CPU time for step 24
   alone, about twice the step before, so depth 29 was out of reach of the CPU
-  limit. The plain model does not reach a handover within 26 steps
-  (``reach_handover_switch``, a known issue), so ``whole``, ``order``,
-  ``pages`` and ``underrun`` see none. No underrun proof sees a handover,
-  because the buffered model below sends one frame. The arbiter alone
+  limit. The plain model reaches a handover at step 26
+  (``reach_handover_switch``), past the depths of ``whole``, ``order``,
+  ``pages`` and ``underrun``, which therefore see none. The swept model
+  reaches one at step 26 too (``reach_handover_swept``), and its four tasks
+  run to depth 27, so page
+  life, whole frames, order and underrun hold in runs up to the release that
+  hands the egress over, and through the grant held behind the ending copy.
+  What follows the release lies past depth 27, because the crossbar takes two
+  cycles. The ending copy's end beat, which enters the crossbar in the cycle
+  of the release, reaches the egress checks at step 28, and the next copy's
+  header at step 29 (worked out from the crossbar's two stages, not read
+  from a trace). ``order_swept_late`` checks order in steps 27 to 29
+  alone (``bmc3 -S 27``), as the buffered model's tasks do, so order is
+  bounded to depth 30 there and covers the header behind a handover.
+  ``whole_swept`` and ``pages_swept`` do not check these beats. A run of
+  the ``whole_*`` assertions over steps 27 to 29 in the same way passed once,
+  but in 887 seconds of CPU time, too close to the CPU limit to be a task of
+  ``make formal``.
+  Frames in the swept model start at step 10 at the earliest, so the steps
+  that the plain model spends on frames that arrive during the sweep go to
+  later frames instead, and depth 27 fits the CPU limit with CaDiCaL.
+  Both copies of a handover are read from the buffer, because only a read
+  stream gives the ending notice, and neither launches before its end within
+  27 steps (see below), so ``underrun_swept`` checks no cut-through copy
+  behind a handover. The buffered model below sends one frame and
+  sees no handover. The arbiter alone
   reaches a handover at step 7, where exclusive egress and the round bound
   are proved without a depth limit.
 
@@ -2202,8 +2244,10 @@ only when it fails within the depth:
        granted behind an ending copy is handed over at its release
    * - ``reach_handover_switch``
      - on the plain model, an egress granted behind an ending copy is
-       handed over at its release (not reached within 26 steps, a known
-       issue)
+       handed over at its release
+   * - ``reach_handover_swept``
+     - on the swept model, an egress granted behind an ending copy is
+       handed over at its release
    * - ``reach_passes``
      - on the arbiter alone, the egress of a ready reservation is granted to
        other ingresses three times, so the egress share of the round bound
@@ -2220,7 +2264,8 @@ These are the results of the last run of ``make formal FORMAL_JOBS=2`` on this
 tree, on the shared 8-core machine at a load of about 30 from other work. It
 took about 61 minutes of wall time, two tasks at a time, and failed on
 ``underrun_speed``, which ran into the CPU limit at depth 24. Its row is from
-a run of that task alone at depth 22 after it. The three tasks of the
+a later run of that task alone at depth 24 with CaDiCaL as the solver of
+``bmc3``. The three tasks of the
 buffered model were added while the run was going and were run by name
 beside it (``run_formal.py underrun_buffered_early underrun_buffered
 reach_buffered``). Every task stays within the CPU limit of 900 seconds
@@ -2232,6 +2277,20 @@ out well above those of an idle machine (``whole`` took 473 seconds against
 seconds of CPU time here, so on 8 idle cores with three tasks at a time the
 target should take well under the half hour that CI allows it, but that run
 was not timed.
+
+The five tasks of the swept model came after that run as well. They were run
+by name, two at a time, at a load of about 24 (``run_formal.py whole_swept
+pages_swept order_swept underrun_swept reach_handover_swept``), and all of
+them run ``bmc3`` with CaDiCaL. In a trial to depth 29 at a load of about
+40, ``whole_swept`` spent 154 seconds of ABC's clock on step 26 alone, and we
+stopped the trial in step 27 for time. So the depths stay at 27, where every
+task keeps a wide margin to the CPU limit. ``order_swept_late`` was run by
+name after them, alone. The six tasks add about 1,430 seconds of CPU time to
+``make formal``, while ``underrun_speed`` at depth 24 takes about 220 fewer
+than it did at depth 22 with the default solver. The run of the ``whole_*``
+assertions over steps 27 to 29 (887 seconds) and a first run of
+``order_swept_late`` (574 seconds) were made with ``sby`` alone under the
+same CPU limit, beside each other.
 
 The claim of the CPU egress came after that run. Its tasks and the other
 arbiter tasks were then run again alone on the arbiter with the claim, two at
@@ -2277,10 +2336,36 @@ its turn at the crossbar input. The other switch tasks were not run again.
      - 139
      - 397
    * - ``underrun_speed``
-     - bounded to depth 22, run by name after the failure at depth 24 (950 seconds of CPU time)
-     - 480
-     - 616
-     - 775
+     - bounded to depth 24 with ``bmc3 -c``, run by name after the failure at depth 24
+       with the default solver (950 seconds of CPU time)
+     - 258
+     - 636
+     - 757
+   * - ``whole_swept``
+     - bounded to depth 27, run by name
+     - 256
+     - 276
+     - 815
+   * - ``order_swept_late``
+     - bounded to depth 30 (steps 27 to 29), run by name
+     - 595
+     - 620
+     - 799
+   * - ``pages_swept``
+     - bounded to depth 27, run by name
+     - 186
+     - 204
+     - 785
+   * - ``order_swept``
+     - bounded to depth 27, run by name
+     - 165
+     - 177
+     - 803
+   * - ``underrun_swept``
+     - bounded to depth 27, run by name
+     - 132
+     - 143
+     - 779
    * - ``order``
      - bounded to depth 24
      - 367
@@ -2352,10 +2437,17 @@ its turn at the crossbar input. The other switch tasks were not run again.
      - 112
      - 776
    * - ``reach_handover_switch``
-     - not reached within depth 26, a known issue
-     - 121
-     - 194
-     - 775
+     - reached at step 26 with ``bmc3 -c``, run by name after the swept
+       model (not reached within depth 26 with the default solver, 121
+       seconds)
+     - 118
+     - 129
+     - 772
+   * - ``reach_handover_swept``
+     - reached at step 26, run by name
+     - 91
+     - 99
+     - 783
    * - ``reach_passes``
      - reached at step 21
      - 59
