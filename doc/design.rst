@@ -1695,12 +1695,20 @@ the 4, 8 and 32-port builds, four-state runs included. A case fails when any
 assertion fires. In simulation a frame is told apart by the free-running stamp
 in its header beat instead of a sequence number in its data.
 
-The transfer checker keeps the newest 1,024 headers of each ingress, dropped
-frames included, because no bound of the design limits how many frames arrive
-while a copy waits (a copy to the CPU waits for as long as the CPU does not
-read). A copy that leaves after its frame has been pushed out is not found and
-fails ``a_header_known``, so a ring that is too short shows up as a false
-failure.
+The transfer checker files each frame of an ingress where the buffer manager
+names it. An admitted frame goes under its first page, which the buffer
+manager keeps off the free list until the end beat of the frame's last copy
+has left, so the 64 records of an ingress hold every stored frame however long
+one of its copies waits (a copy to the CPU waits for as long as the CPU does
+not read). A frame that is not admitted has no page and can leave only through
+the bypass, whose end beat follows the frame's own end within a few cycles, so
+a ring of four more records holds those. A ring in arrival order would not do,
+because any number of later frames can pass one waiting copy. The checker reads
+the writer's admission and free-list head in the header cycle to pick the
+record. ``a_record_free`` fails when a record is written while a copy still
+reads it, from its header to its end beat, so a bound that is too small fails
+by name, and a waiting copy of a frame that was written over fails
+``a_header_known``.
 
 .. list-table::
    :header-rows: 1

@@ -7,13 +7,13 @@
 module tg_transfer_chk
   import tg_pkg::*;
 #(
-    // Every header at the buffer input takes a slot, dropped frames too, and no
-    // bound of the design limits how many arrive while a copy waits (a CPU copy
-    // waits on the CPU). A copy that leaves after its frame was pushed out fails
-    // a_header_known, so a short ring shows up as false failures. Hundreds of
-    // headers pass behind a copy in the buffer-full cases.
-    parameter int unsigned TRACKED = 1024,
-    parameter int unsigned SEQ_W   = 16
+    // An admitted frame is filed under its first page, which stays off the
+    // free list until the end beat of its last copy has left the buffer, and
+    // a frame without pages has only fast-path copies that end within a few
+    // cycles of its own end, so PAGES records and a ring of UNSTORED cover
+    // every frame that can still send a copy.
+    parameter int unsigned UNSTORED = 4,
+    parameter int unsigned SEQ_W = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,40 +29,62 @@ module tg_transfer_chk
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned SLOT_W = $clog2(TRACKED);
+  localparam int unsigned SLOTS = PAGES + UNSTORED;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned UNSTORED_W = $clog2(UNSTORED);
 
-  // Frames of each ingress, newest TRACKED of them
-  logic [FR_W-1:0] frame_stamp_q[NUM_XPORTS][TRACKED];
-  logic [SEQ_W-1:0] frame_seq_q[NUM_XPORTS][TRACKED];
-  logic [WORD_CNT_W-1:0] frame_words_q[NUM_XPORTS][TRACKED];
-  logic [TRACKED-1:0] frame_ended_q[NUM_XPORTS];
-  logic [TRACKED-1:0] frame_class_q[NUM_XPORTS];
-  logic [TRACKED-1:0] frame_known_q[NUM_XPORTS];
+  // Frame records of each ingress
+  logic [FR_W-1:0] frame_stamp_q[NUM_XPORTS][SLOTS];
+  logic [SEQ_W-1:0] frame_seq_q[NUM_XPORTS][SLOTS];
+  logic [WORD_CNT_W-1:0] frame_words_q[NUM_XPORTS][SLOTS];
+  logic [SLOTS-1:0] frame_ended_q[NUM_XPORTS];
+  logic [SLOTS-1:0] frame_class_q[NUM_XPORTS];
+  logic [SLOTS-1:0] frame_known_q[NUM_XPORTS];
   logic [SLOT_W-1:0] slot_q[NUM_XPORTS];
+  logic [UNSTORED_W-1:0] unstored_q[NUM_XPORTS];
   logic [SEQ_W-1:0] seq_q[NUM_XPORTS];
   logic decided_q[NUM_XPORTS];
+
+  // Where the buffer manager files a new frame
+  logic header_now[NUM_XPORTS];
+  logic admitted_now[NUM_XPORTS];
+  logic [PAGE_W-1:0] first_page_now[NUM_XPORTS];
+  logic [SLOT_W-1:0] header_slot[NUM_XPORTS];
+
+  for (genvar port = 0; port < NUM_XPORTS; port++) begin : g_ingress
+    assign header_now[port] = ibm_rx_valid[port] && ibm_rx_beat[port].hdr;
+    assign admitted_now[port] = g_ibm[port].u_ibm.u_writer.admit;
+    assign first_page_now[port] = g_ibm[port].u_ibm.u_writer.free_head_page;
+    assign header_slot[port] = admitted_now[port] ? SLOT_W'(first_page_now[port]) :
+        SLOT_W'(PAGES) + SLOT_W'(unstored_q[port]);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int port = 0; port < NUM_XPORTS; port++) begin
         slot_q[port] <= '0;
+        unstored_q[port] <= '0;
         seq_q[port] <= '0;
         decided_q[port] <= 1'b1;
         frame_known_q[port] <= '0;
-        frame_ended_q[port] <= '0;
+        frame_ended_q[port] <= '1;
       end
     end else begin
       for (int port = 0; port < NUM_XPORTS; port++) begin
-        if (ibm_rx_valid[port] && ibm_rx_beat[port].hdr) begin
-          slot_q[port] <= slot_q[port] + 1'b1;
+        if (header_now[port]) begin
+          slot_q[port] <= header_slot[port];
+          if (!admitted_now[port]) begin
+            unstored_q[port] <= (unstored_q[port] == UNSTORED_W'(UNSTORED - 1)) ? '0 :
+                unstored_q[port] + 1'b1;
+          end
           seq_q[port] <= seq_q[port] + 1'b1;
           decided_q[port] <= 1'b0;
-          frame_stamp_q[port][slot_q[port]+1'b1] <= ibm_rx_beat[port].data[DATA_W-1-:FR_W];
-          frame_seq_q[port][slot_q[port]+1'b1] <= seq_q[port] + 1'b1;
-          frame_words_q[port][slot_q[port]+1'b1] <= '0;
-          frame_ended_q[port][slot_q[port]+1'b1] <= 1'b0;
-          frame_class_q[port][slot_q[port]+1'b1] <= 1'b0;
-          frame_known_q[port][slot_q[port]+1'b1] <= 1'b1;
+          frame_stamp_q[port][header_slot[port]] <= ibm_rx_beat[port].data[DATA_W-1-:FR_W];
+          frame_seq_q[port][header_slot[port]] <= seq_q[port] + 1'b1;
+          frame_words_q[port][header_slot[port]] <= '0;
+          frame_ended_q[port][header_slot[port]] <= 1'b0;
+          frame_class_q[port][header_slot[port]] <= 1'b0;
+          frame_known_q[port][header_slot[port]] <= 1'b1;
         end else if (ibm_rx_valid[port] && !frame_ended_q[port][slot_q[port]]) begin
           frame_words_q[port][slot_q[port]] <= frame_words_q[port][slot_q[port]] + 1'b1;
           frame_ended_q[port][slot_q[port]] <= ibm_rx_beat[port].eop;
@@ -115,7 +137,15 @@ module tg_transfer_chk
       .grant_stream(grant_stream)
   );
 
-  for (genvar egress = 0; egress < NUM_XPORTS; egress++) begin : g_egress
+  // Records each egress reads now or will read at its end beat
+  logic [NUM_XPORTS-1:0] record_busy;
+  logic [PORT_W-1:0] record_busy_port[NUM_XPORTS];
+  logic [SLOT_W-1:0] record_busy_slot[NUM_XPORTS];
+  logic [NUM_XPORTS-1:0] record_found;
+  logic [PORT_W-1:0] record_found_port[NUM_XPORTS];
+  logic [SLOT_W-1:0] record_found_slot[NUM_XPORTS];
+
+  for (genvar egress = 0; egress < NUM_XPORTS; egress++) begin : g_copy
     // verilator lint_off UNUSEDSIGNAL
     tg_xout_t beat;
     // verilator lint_on UNUSEDSIGNAL
@@ -131,7 +161,11 @@ module tg_transfer_chk
     logic [PORT_W-1:0] transfer_port_q;
     logic [WORD_CNT_W-1:0] transfer_words_q;
     logic [SLOT_W-1:0] transfer_slot_q;
+    logic [SEQ_W-1:0] transfer_seq_q;
     logic transfer_known_q;
+    logic [WORD_CNT_W-1:0] kept_words_q;
+    logic kept_ended_q;
+    logic record_kept;
     logic [WORD_CNT_W-1:0] expect_words;
     logic expect_known;
     logic [SEQ_W-1:0] last_seq_q[NUM_XPORTS][2];
@@ -148,7 +182,7 @@ module tg_transfer_chk
       found_seq = '0;
       found_class = 1'b0;
       if (beat.valid && beat.beat.hdr && source_ok) begin
-        for (int slot = 0; slot < TRACKED; slot++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
           if (frame_known_q[source][slot] &&
               frame_stamp_q[source][slot] == beat.beat.data[DATA_W-1-:FR_W]) begin
             found = 1'b1;
@@ -161,9 +195,21 @@ module tg_transfer_chk
       distance = found_seq - last_seq_q[source_ok?source : '0][found_class];
     end
 
-    // The ingress has ended a frame before its last beat leaves
-    assign expect_words = frame_words_q[transfer_port_q][transfer_slot_q];
-    assign expect_known = transfer_known_q && frame_ended_q[transfer_port_q][transfer_slot_q];
+    // The ingress has ended a frame before its last beat leaves. The record
+    // is read while it still holds the frame and its last figures kept after.
+    assign record_kept = transfer_known_q &&
+        frame_seq_q[transfer_port_q][transfer_slot_q] == transfer_seq_q;
+    assign expect_words = record_kept ? frame_words_q[transfer_port_q][transfer_slot_q] :
+        kept_words_q;
+    assign expect_known = transfer_known_q &&
+        (record_kept ? frame_ended_q[transfer_port_q][transfer_slot_q] : kept_ended_q);
+
+    assign record_busy[egress] = in_transfer_q && transfer_known_q;
+    assign record_busy_port[egress] = transfer_port_q;
+    assign record_busy_slot[egress] = transfer_slot_q;
+    assign record_found[egress] = found;
+    assign record_found_port[egress] = source;
+    assign record_found_slot[egress] = found_slot;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -171,26 +217,38 @@ module tg_transfer_chk
         transfer_port_q <= '0;
         transfer_words_q <= '0;
         transfer_slot_q <= '0;
+        transfer_seq_q <= '0;
         transfer_known_q <= 1'b0;
+        kept_words_q <= '0;
+        kept_ended_q <= 1'b0;
         for (int port = 0; port < NUM_XPORTS; port++) begin
           last_valid_q[port] <= '{1'b0, 1'b0};
           last_seq_q[port]   <= '{'0, '0};
         end
-      end else if (beat.valid) begin
-        if (beat.beat.hdr) begin
-          in_transfer_q <= 1'b1;
-          transfer_port_q <= beat.src_port;
-          transfer_words_q <= '0;
-          transfer_slot_q <= found_slot;
-          transfer_known_q <= found;
-          if (found) begin
-            last_seq_q[source][found_class]   <= found_seq;
-            last_valid_q[source][found_class] <= 1'b1;
-          end
-        end else begin
-          transfer_words_q <= transfer_words_q + 1'b1;
-          if (beat.beat.eop) begin
-            in_transfer_q <= 1'b0;
+      end else begin
+        if (record_kept) begin
+          kept_words_q <= frame_words_q[transfer_port_q][transfer_slot_q];
+          kept_ended_q <= frame_ended_q[transfer_port_q][transfer_slot_q];
+        end
+        if (beat.valid) begin
+          if (beat.beat.hdr) begin
+            in_transfer_q <= 1'b1;
+            transfer_port_q <= beat.src_port;
+            transfer_words_q <= '0;
+            transfer_slot_q <= found_slot;
+            transfer_seq_q <= found_seq;
+            transfer_known_q <= found;
+            kept_words_q <= frame_words_q[source_ok?source : '0][found_slot];
+            kept_ended_q <= frame_ended_q[source_ok?source : '0][found_slot];
+            if (found) begin
+              last_seq_q[source][found_class]   <= found_seq;
+              last_valid_q[source][found_class] <= 1'b1;
+            end
+          end else begin
+            transfer_words_q <= transfer_words_q + 1'b1;
+            if (beat.beat.eop) begin
+              in_transfer_q <= 1'b0;
+            end
           end
         end
       end
@@ -225,6 +283,27 @@ module tg_transfer_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         beat.valid && beat.beat.hdr && found && last_valid_q[source][found_class] |->
         distance != '0 && !distance[SEQ_W-1]);
+
+  end
+
+  // A record is written over only once no copy reads it
+  for (genvar port = 0; port < NUM_XPORTS; port++) begin : g_record
+    logic record_read;
+
+    always_comb begin
+      record_read = 1'b0;
+      for (int egress = 0; egress < NUM_XPORTS; egress++) begin
+        if ((record_busy[egress] && record_busy_port[egress] == PORT_W'(port) &&
+             record_busy_slot[egress] == header_slot[port]) ||
+            (record_found[egress] && record_found_port[egress] == PORT_W'(port) &&
+             record_found_slot[egress] == header_slot[port])) begin
+          record_read = 1'b1;
+        end
+      end
+    end
+
+    a_record_free :
+    assert property (@(posedge clk) disable iff (!rst_n) header_now[port] |-> !record_read);
   end
 
 endmodule
