@@ -1710,6 +1710,20 @@ reads it, from its header to its end beat, so a bound that is too small fails
 by name, and a waiting copy of a frame that was written over fails
 ``a_header_known``.
 
+The same checker holds the raised prefill of `Speed changes`_ against the
+raised rows of *Tugtupite-LLS interface specification* (section *Launch rule
+and latency*), worked out from the frame's MTU and speed as taken in its header
+cycle. It notes for every read stream whether each of its egresses was at 10G
+in the six cycles up to its grant, and gives every copy written into a line
+egress FIFO its raised figure when that was so. When such a copy starts while
+its egress is committed to 25G, ``a_stored_start_raised`` asks for that many
+words in the FIFO or its end. The ingress counts as 25G only when the frame
+came in at 25G or the port has been at 25G from six cycles before the grant
+on, because a chained copy takes the ingress speed of its own start. So a
+speed that the arbiter or the reader takes a few cycles late never fails the
+check but can weaken it. The egress's guard of 16 cycles and its wait for a new beat are
+not mirrored, because they are only one way to meet the rule.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 26 20 28

@@ -27,30 +27,22 @@ module tg_launch_chk
 
   // Committed speed of the last cycles, kept apart from the egress's history
   localparam int unsigned SPEED_AGES = 2;
-  localparam int unsigned GUARD_W = 5;
-  localparam logic [GUARD_W-1:0] GUARD = 16;
   logic [SPEED_AGES-1:0] fast_past_q;
   logic [WORD_CNT_W-1:0] newest_prefill_q;
-  logic [GUARD_W-1:0] since_rise_q;
-  logic rise_beat_wait_q;
   logic armed_raised_q;
   tg_speed_e armed_speed_q;
   logic fast_recent;
   logic stored_start;
   logic stored_ready_seen;
-  logic rise_now;
 
   assign fast_recent = (cfg_speed == SPEED_25G) || (fast_past_q != '0);
   assign stored_start = start_any && !armed_start;
   assign stored_ready_seen = fifo_eop_held || !editor_in_body;
-  assign rise_now = (cfg_speed == SPEED_25G) && !fast_past_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fast_past_q <= '0;
       newest_prefill_q <= '0;
-      since_rise_q <= GUARD;
-      rise_beat_wait_q <= 1'b0;
       armed_raised_q <= 1'b0;
       armed_speed_q <= SPEED_10G;
     end else begin
@@ -59,17 +51,6 @@ module tg_launch_chk
         newest_prefill_q <= '0;
       end else if (fifo_write) begin
         newest_prefill_q <= beat_prefill_words;
-      end
-      if (rise_now) begin
-        since_rise_q <= '0;
-        rise_beat_wait_q <= 1'b1;
-      end else begin
-        if (since_rise_q != GUARD) begin
-          since_rise_q <= since_rise_q + 1'b1;
-        end
-        if ((since_rise_q == GUARD) && fifo_write) begin
-          rise_beat_wait_q <= 1'b0;
-        end
       end
       if (launch_valid) begin
         armed_raised_q <= fast_recent;
@@ -98,13 +79,6 @@ module tg_launch_chk
   assert property (@(posedge clk) disable iff (!rst_n || port_off)
       stored_start && hold_full |-> stored_ready_seen ||
       (32'(occupancy) >= EGRESS_PREFILL_WORDS));
-
-  // After a rise, every copy waits for the largest raised prefill until a
-  // beat sent after the reader saw the rise has come in
-  a_stored_start_raised :
-  assert property (@(posedge clk) disable iff (!rst_n || port_off)
-      stored_start && (rise_now || rise_beat_wait_q) |-> stored_ready_seen ||
-      (32'(occupancy) >= EGRESS_RAISED_PREFILL_WORDS));
 
 endmodule
 

@@ -1,6 +1,8 @@
 // End-to-end transfer checks of the switch: an egress is owned by one source
 // from its grant to its release, every copy reaches its egress whole, and the
-// copies of one ingress and class reach each egress in arrival order.
+// copies of one ingress and class reach each egress in arrival order. A copy
+// read at 10G whose egress then runs at 25G waits for the raised prefill of
+// the interface specification, worked out here from the frame's own MTU.
 // Frames are told apart by the free-running stamp, the top bits of their
 // header beat, and numbered at the buffer manager's input.
 // verilator lint_off SYNCASYNCNET
@@ -13,18 +15,23 @@ module tg_transfer_chk
     // cycles of its own end, so PAGES records and a ring of UNSTORED cover
     // every frame that can still send a copy.
     parameter int unsigned UNSTORED = 4,
-    parameter int unsigned SEQ_W = 16
+    parameter int unsigned SEQ_W = 16,
+    // Unstarted copies in an egress FIFO, two words each at the least
+    parameter int unsigned COPIES = EGRESS_FIFO_WORDS / 2
 ) (
     input logic clk,
     input logic rst_n,
 
     // Few fields of these are read
     // verilator lint_off UNUSEDSIGNAL
+    input tg_port_cfg_t port_cfg[NUM_XPORTS],
+    input tg_port_cfg_t ibm_rx_cfg[NUM_XPORTS],
     input logic ibm_rx_valid[NUM_XPORTS],
     input tg_beat_t ibm_rx_beat[NUM_XPORTS],
     input tg_fwd_t ibm_fwd[NUM_XPORTS],
     input tg_grant_t arb_ibm_grant[NUM_XPORTS],
     input tg_release_t ibm_arb_release[NUM_XPORTS],
+    input tg_xin_t ibm_xbar_beat[NUM_XPORTS],
     input tg_xout_t xbar_egress_beat[NUM_XPORTS]
     // verilator lint_on UNUSEDSIGNAL
 );
@@ -32,11 +39,67 @@ module tg_transfer_chk
   localparam int unsigned SLOTS = PAGES + UNSTORED;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned UNSTORED_W = $clog2(UNSTORED);
+  localparam int unsigned COPY_W = $clog2(COPIES);
+  localparam int unsigned OCC_W = $clog2(EGRESS_FIFO_WORDS + 1) + 1;
+  localparam logic [NUM_XPORTS-1:0] CPU_BIT = NUM_XPORTS'(1) << CPU_PORT;
+  // Cycles around a grant in which a speed of the arbiter or the reader may
+  // still be an older committed one
+  localparam int unsigned SPEED_SKEW = 6;
+
+  // Raised prefill of the interface specification, in words with the header
+  function automatic logic [WORD_CNT_W-1:0] raised_words(input logic [WORD_CNT_W-1:0] mtu_words,
+                                                         input logic ingress_fast);
+    int unsigned words;
+    int unsigned figure;
+    words = int'(mtu_words);
+    if (ingress_fast) begin
+      figure = ((words * 53 + 63) >> 6) + 8;
+      if (figure > EGRESS_RAISED_PREFILL_WORDS) figure = EGRESS_RAISED_PREFILL_WORDS;
+    end else begin
+      figure = ((words * 10 + 15) >> 4) + 8;
+      if (figure > EGRESS_PREFILL_WORDS) figure = EGRESS_PREFILL_WORDS;
+    end
+    if (figure > words) figure = words;
+    return WORD_CNT_W'(figure);
+  endfunction
+
+  // Committed speeds of the last SPEED_SKEW cycles
+  logic [NUM_XPORTS-1:0] fast_now;
+  logic [NUM_XPORTS-1:0] fast_past_q[SPEED_SKEW-1];
+  logic [NUM_XPORTS-1:0] fast_any;
+  logic [NUM_XPORTS-1:0] fast_all;
+
+  always_comb begin
+    for (int port = 0; port < NUM_XPORTS; port++) begin
+      fast_now[port] = port_cfg[port].speed == SPEED_25G;
+    end
+    fast_any = fast_now;
+    fast_all = fast_now;
+    for (int age = 0; age < SPEED_SKEW - 1; age++) begin
+      fast_any = fast_any | fast_past_q[age];
+      fast_all = fast_all & fast_past_q[age];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int age = 0; age < SPEED_SKEW - 1; age++) begin
+        fast_past_q[age] <= '0;
+      end
+    end else begin
+      fast_past_q[0] <= fast_now;
+      for (int age = 1; age < SPEED_SKEW - 1; age++) begin
+        fast_past_q[age] <= fast_past_q[age-1];
+      end
+    end
+  end
 
   // Frame records of each ingress
   logic [FR_W-1:0] frame_stamp_q[NUM_XPORTS][SLOTS];
   logic [SEQ_W-1:0] frame_seq_q[NUM_XPORTS][SLOTS];
   logic [WORD_CNT_W-1:0] frame_words_q[NUM_XPORTS][SLOTS];
+  logic [WORD_CNT_W-1:0] frame_mtu_words_q[NUM_XPORTS][SLOTS];
+  logic [SLOTS-1:0] frame_fast_q[NUM_XPORTS];
   logic [SLOTS-1:0] frame_ended_q[NUM_XPORTS];
   logic [SLOTS-1:0] frame_class_q[NUM_XPORTS];
   logic [SLOTS-1:0] frame_known_q[NUM_XPORTS];
@@ -82,6 +145,9 @@ module tg_transfer_chk
           frame_stamp_q[port][header_slot[port]] <= ibm_rx_beat[port].data[DATA_W-1-:FR_W];
           frame_seq_q[port][header_slot[port]] <= seq_q[port] + 1'b1;
           frame_words_q[port][header_slot[port]] <= '0;
+          frame_mtu_words_q[port][header_slot[port]] <=
+              WORD_CNT_W'(((LEN_W + 1)'(ibm_rx_cfg[port].mtu) + (LEN_W + 1)'(31)) >> 4);
+          frame_fast_q[port][header_slot[port]] <= ibm_rx_cfg[port].speed == SPEED_25G;
           frame_ended_q[port][header_slot[port]] <= 1'b0;
           frame_class_q[port][header_slot[port]] <= 1'b0;
           frame_known_q[port][header_slot[port]] <= 1'b1;
@@ -92,6 +158,45 @@ module tg_transfer_chk
         if (ibm_fwd[port].valid && !decided_q[port]) begin
           frame_class_q[port][slot_q[port]] <= ibm_fwd[port].mc_class;
           decided_q[port] <= ibm_fwd[port].final_decision;
+        end
+      end
+    end
+  end
+
+  // Read streams granted while every egress of theirs was at 10G, and whether
+  // their ingress has surely been at 25G since. A chained copy takes the
+  // ingress speed of its own start, so any cycle at 10G clears the mark.
+  logic [STREAMS-1:0] stream_slow_q[NUM_XPORTS];
+  logic [STREAMS-1:0] stream_ingress_fast_q[NUM_XPORTS];
+  logic [STREAM_W-1:0] source_stream_q[NUM_XPORTS];
+  logic [FR_W-1:0] source_stamp_q[NUM_XPORTS];
+  logic source_header_q[NUM_XPORTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        stream_slow_q[port] <= '0;
+        stream_ingress_fast_q[port] <= '0;
+        source_stream_q[port] <= '0;
+        source_stamp_q[port] <= '0;
+        source_header_q[port] <= 1'b0;
+      end
+    end else begin
+      for (int port = 0; port < NUM_XPORTS; port++) begin
+        if (arb_ibm_grant[port].valid && !arb_ibm_grant[port].fast) begin
+          stream_slow_q[port][arb_ibm_grant[port].stream] <=
+              ((arb_ibm_grant[port].port_map & ~CPU_BIT) != '0) &&
+              ((arb_ibm_grant[port].port_map & ~CPU_BIT & fast_any) == '0);
+          stream_ingress_fast_q[port][arb_ibm_grant[port].stream] <=
+              (port < NUM_PORTS) && fast_all[port];
+        end
+        if (!fast_now[port]) begin
+          stream_ingress_fast_q[port] <= '0;
+        end
+        source_header_q[port] <= ibm_xbar_beat[port].valid && ibm_xbar_beat[port].beat.hdr;
+        if (ibm_xbar_beat[port].valid) begin
+          source_stream_q[port] <= ibm_xbar_beat[port].stream;
+          source_stamp_q[port]  <= ibm_xbar_beat[port].beat.data[DATA_W-1-:FR_W];
         end
       end
     end
@@ -284,6 +389,96 @@ module tg_transfer_chk
         beat.valid && beat.beat.hdr && found && last_valid_q[source][found_class] |->
         distance != '0 && !distance[SEQ_W-1]);
 
+    // Raised prefill. Each copy written into a line egress FIFO carries the
+    // threshold that a rise of its egress asks of it, or zero. A fast-path
+    // /S/ can leave before its header is in, and its header then takes no
+    // entry, as in the framer.
+    if (egress < NUM_PORTS) begin : g_raised
+      logic fifo_header;
+      logic port_off;
+      logic start_any;
+      logic stored_start;
+      logic stored_ready_seen;
+      logic [OCC_W-1:0] occupancy;
+      logic [STREAM_W-1:0] header_stream;
+      logic [WORD_CNT_W-1:0] header_raised;
+      logic [WORD_CNT_W-1:0] copy_raised_q[COPIES];
+      logic [COPY_W-1:0] copy_head_q;
+      logic [COPY_W-1:0] copy_tail_q;
+      logic [COPY_W:0] copy_count_q;
+      logic [1:0] starts_ahead_q;
+      logic copy_push;
+      logic copy_pop;
+      logic start_ahead;
+      logic header_behind;
+
+      assign fifo_header = g_egress[egress].u_egress.fifo_write && beat.beat.hdr;
+      assign port_off = g_egress[egress].u_egress.port_off;
+      assign start_any = g_egress[egress].u_egress.u_framer.start_any;
+      assign stored_start = start_any && !g_egress[egress].u_egress.u_framer.armed_start;
+      assign stored_ready_seen = g_egress[egress].u_egress.fifo_eop_held ||
+          !g_egress[egress].u_egress.editor_in_body;
+      assign occupancy = g_egress[egress].u_egress.u_fifo.occupancy_q;
+
+      assign header_stream = source_stream_q[source_ok?source : '0];
+      assign header_raised = (found && stream_slow_q[source][header_stream]) ?
+          raised_words(frame_mtu_words_q[source][found_slot],
+                       frame_fast_q[source][found_slot] ||
+                       stream_ingress_fast_q[source][header_stream]) : '0;
+
+      // A start that finds no copy and a header that pairs with such a start
+      // in the same cycle leave the queue alone
+      assign copy_pop = start_any && (copy_count_q != '0);
+      assign start_ahead = start_any && (copy_count_q == '0) &&
+          !(fifo_header && (starts_ahead_q == '0));
+      assign header_behind = fifo_header && (starts_ahead_q != '0);
+      assign copy_push = fifo_header && (starts_ahead_q == '0) &&
+          !(start_any && (copy_count_q == '0));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          copy_head_q <= '0;
+          copy_tail_q <= '0;
+          copy_count_q <= '0;
+          starts_ahead_q <= '0;
+        end else if (port_off) begin
+          copy_head_q <= '0;
+          copy_tail_q <= '0;
+          copy_count_q <= '0;
+          starts_ahead_q <= '0;
+        end else begin
+          if (copy_push) begin
+            copy_raised_q[copy_tail_q] <= header_raised;
+            copy_tail_q <= copy_tail_q + 1'b1;
+          end
+          if (copy_pop) begin
+            copy_head_q <= copy_head_q + 1'b1;
+          end
+          copy_count_q <= copy_count_q + (COPY_W + 1)'(copy_push) - (COPY_W + 1)'(copy_pop);
+          starts_ahead_q <= starts_ahead_q + 2'(start_ahead) - 2'(header_behind);
+        end
+      end
+
+      // The header of this line egress left its ingress a cycle ago
+      a_header_stream_seen :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          beat.valid && beat.beat.hdr && source_ok |->
+          source_header_q[source] &&
+          source_stamp_q[source] == beat.beat.data[DATA_W-1-:FR_W]);
+
+      a_copies_tracked :
+      assert property (@(posedge clk) disable iff (!rst_n || port_off)
+          !(copy_push && !copy_pop && copy_count_q == (COPY_W + 1)'(COPIES)) &&
+          !(start_ahead && !header_behind && starts_ahead_q == '1));
+
+      // A copy whose read began at 10G and that starts at 25G holds its
+      // raised prefill or its end
+      a_stored_start_raised :
+      assert property (@(posedge clk) disable iff (!rst_n || port_off)
+          stored_start && (copy_count_q != '0) && (copy_raised_q[copy_head_q] != '0) &&
+          fast_now[egress] |->
+          stored_ready_seen || (32'(occupancy) >= 32'(copy_raised_q[copy_head_q])));
+    end
   end
 
   // A record is written over only once no copy reads it
@@ -311,10 +506,13 @@ endmodule
 bind tg_switch tg_transfer_chk u_transfer_chk (
     .clk(clk),
     .rst_n(core_rst_n),
+    .port_cfg(port_cfg),
+    .ibm_rx_cfg(ibm_rx_cfg),
     .ibm_rx_valid(ibm_rx_valid),
     .ibm_rx_beat(ibm_rx_beat),
     .ibm_fwd(ibm_fwd),
     .arb_ibm_grant(arb_ibm_grant),
     .ibm_arb_release(ibm_arb_release),
+    .ibm_xbar_beat(ibm_xbar_beat),
     .xbar_egress_beat(xbar_egress_beat)
 );
