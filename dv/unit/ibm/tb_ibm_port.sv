@@ -168,6 +168,16 @@ module tb_ibm_port #(
   tg_meta_t stream_meta[STREAMS];
   logic [NUM_XPORTS-1:0] stream_stomp[STREAMS];
   int last_id[NUM_XPORTS][2];
+  // Prefill on every beat of a read stream, the egress speeds at its grant,
+  // and the first cycle in which one of its egresses ran faster than that
+  logic [WORD_CNT_W-1:0] stream_prefills[STREAMS][$];
+  logic [NUM_XPORTS-1:0] stream_grant_fast[STREAMS];
+  int stream_rise_cycle[STREAMS];
+  int raised_streams;
+  // An egress to raise once a read stream to it has sent this many beats
+  int raise_port;
+  int raise_after_beats;
+  int raise_cycle;
 
   // Event counts
   int count_drop_vlan;
@@ -185,8 +195,10 @@ module tb_ibm_port #(
     return (disable_until[port] > cycle) || (disable_last_end[port] >= since);
   endfunction
 
-  function automatic bit cut_allowed(input tb_ibm_frame frame, input int port);
-    return !CPU_INSTANCE && frame.cut_through && (port != CPU_PORT) && !(egress_fast_map[port] && !frame.speed25);
+  // The egress speed is the one of the copy's grant
+  function automatic bit cut_allowed(input tb_ibm_frame frame, input int port,
+                                     input logic [NUM_XPORTS-1:0] fast_map);
+    return !CPU_INSTANCE && frame.cut_through && (port != CPU_PORT) && !(fast_map[port] && !frame.speed25);
   endfunction
 
   // Prefill of a copy read from the buffer, from the rule in the design notes:
@@ -194,7 +206,8 @@ module tb_ibm_port #(
   // speeds, plus eight words, never above the frame or the egress limit. The
   // ingress counts as fast if it was at SOF or its own speed bit is set now.
   function automatic int model_prefill(input tb_ibm_frame frame, input int port,
-                                       input logic [NUM_XPORTS-1:0] map);
+                                       input logic [NUM_XPORTS-1:0] map,
+                                       input logic [NUM_XPORTS-1:0] fast_map);
     bit  egress_fast;
     bit  ingress_fast;
     int  words;
@@ -203,7 +216,7 @@ module tb_ibm_port #(
     words = (frame.mtu + 15) / 16 + 1;
     // The arbiter never mixes speeds in one stream, but this testbench does,
     // and the stream then counts as fast
-    egress_fast = (map & egress_fast_map) != '0;
+    egress_fast = (map & fast_map) != '0;
     ingress_fast = frame.speed25 || (!CPU_INSTANCE && egress_fast_map[DUT_PORT]);
     if (ingress_fast) begin
       fraction = egress_fast ? 0.75 : 0.625;
@@ -218,6 +231,63 @@ module tb_ibm_port #(
       prefill = EGRESS_PREFILL_WORDS;
     end
     return prefill;
+  endfunction
+
+  // Raised prefill of a copy whose egress went from 10G to 25G after its read
+  // began, from the raised rows of the interface specification
+  function automatic int model_raised_prefill(input int mtu, input bit ingress_fast);
+    int words;
+    int prefill;
+    words = (mtu + 31) >> 4;
+    if (ingress_fast) begin
+      prefill = ((words * 53 + 63) >> 6) + 8;
+      if (prefill > EGRESS_RAISED_PREFILL_WORDS) prefill = EGRESS_RAISED_PREFILL_WORDS;
+    end else begin
+      prefill = ((words * 10 + 15) >> 4) + 8;
+      if (prefill > EGRESS_PREFILL_WORDS) prefill = EGRESS_PREFILL_WORDS;
+    end
+    if (prefill > words) prefill = words;
+    return prefill;
+  endfunction
+
+  // Every beat of a read stream carries the prefill of its grant until one of
+  // its egresses runs faster than at the grant, and the raised figure from
+  // the cycle after. The beat of that cycle may carry either.
+  function automatic void check_stream_prefill(input tb_ibm_frame frame, input int port,
+                                               input int stream);
+    int normal;
+    int raised;
+    int rise;
+    bit ingress_fast;
+    bit after_rise;
+    normal = model_prefill(frame, port, stream_map[stream], stream_grant_fast[stream]);
+    ingress_fast = frame.speed25 || (!CPU_INSTANCE && egress_fast_map[DUT_PORT]);
+    raised = model_raised_prefill(frame.mtu, ingress_fast);
+    rise = stream_rise_cycle[stream];
+    after_rise = 1'b0;
+    for (int index = 0; index < stream_prefills[stream].size(); index++) begin
+      int seen;
+      int at;
+      seen = int'(stream_prefills[stream][index]);
+      at = stream_cycles[stream][index];
+      if (rise >= 0 && at > rise) begin
+        after_rise = 1'b1;
+        if (seen != raised) begin
+          check(1'b0, $sformatf(
+                "frame %0d copy to %0d beat %0d at %0d prefill %0d, expected the raised %0d (egress raised at %0d, MTU %0d, ingress %0dG)",
+                frame.id, port, index, at, seen, raised, rise, frame.mtu, ingress_fast ? 25 : 10));
+          return;
+        end
+      end else if (!(rise >= 0 && at == rise && seen == raised) && seen != normal) begin
+        check(1'b0, $sformatf("frame %0d copy to %0d beat %0d at %0d prefill %0d, expected %0d",
+                              frame.id, port, index, at, seen, normal));
+        return;
+      end
+    end
+    passed++;
+    if (after_rise) begin
+      raised_streams++;
+    end
   endfunction
 
   // The egress of a copy read from the buffer starts it once the prefill or
@@ -382,17 +452,8 @@ module tb_ibm_port #(
             stream_meta[stream].untag_map == frame.final_fwd.untag_map &&
             stream_meta[stream].cpu_reason == frame.final_fwd.cpu_reason,
           $sformatf("frame %0d read meta", frame.id));
-      check(int'(stream_meta[stream].prefill_words) == model_prefill(frame, port, stream_map[stream]
-            ), $sformatf(
-            "frame %0d copy to %0d prefill %0d, expected %0d",
-            frame.id,
-            port,
-            stream_meta[stream].prefill_words,
-            model_prefill(
-                frame, port, stream_map[stream]
-            )
-            ));
-      if (!cut_allowed(frame, port)) begin
+      check_stream_prefill(frame, port, stream);
+      if (!cut_allowed(frame, port, stream_grant_fast[stream])) begin
         check(!stream_meta[stream].cut && stream_cycles[stream][0] > frame.eop_cycle, $sformatf(
               "frame %0d to %0d left before it was stored", frame.id, port));
       end
@@ -426,6 +487,7 @@ module tb_ibm_port #(
     end
     stream_beats[stream].delete();
     stream_cycles[stream].delete();
+    stream_prefills[stream].delete();
     stream_busy[stream] = 1'b0;
     egress_busy = egress_busy & ~stream_map[stream];
   endfunction
@@ -516,6 +578,18 @@ module tb_ibm_port #(
     tg_beat_t beat;
     arb_ibm_grant = grant_next;
     grant_next = '0;
+
+    // Egress raised under a read
+    if (raise_port >= 0) begin
+      for (int index = 0; index < READ_STREAMS; index++) begin
+        if (raise_port >= 0 && stream_busy[index] && stream_map[index][raise_port] &&
+            cycle > stream_grant_cycle[index] && stream_beats[index].size() >= raise_after_beats) begin
+          egress_fast_map[raise_port] = 1'b1;
+          raise_port = -1;
+          raise_cycle = cycle;
+        end
+      end
+    end
 
     // Holds reported by the egresses while traffic runs, to this port or others
     for (int egress = 0; egress < NUM_XPORTS; egress++) begin
@@ -720,6 +794,16 @@ module tb_ibm_port #(
             "fast request while the port's speed of the cycle before differs from the frame's");
     end
 
+    // A read stream granted at 10G whose egress now runs at 25G, once the
+    // reader holds the stream
+    for (int index = 0; index < READ_STREAMS; index++) begin
+      if (stream_busy[index] && !stream_bypass[index] && stream_rate[index] == 4 &&
+          cycle > stream_grant_cycle[index] && stream_rise_cycle[index] < 0 &&
+          (stream_map[index] & egress_fast_map & ~stream_grant_fast[index]) != '0) begin
+        stream_rise_cycle[index] = cycle;
+      end
+    end
+
     // Crossbar input
     if (ibm_xbar_beat.valid) begin
       stream = int'(ibm_xbar_beat.stream);
@@ -732,6 +816,7 @@ module tb_ibm_port #(
       end
       stream_beats[stream].push_back(ibm_xbar_beat.beat);
       stream_cycles[stream].push_back(cycle);
+      stream_prefills[stream].push_back(ibm_xbar_beat.meta.prefill_words);
       if (ibm_xbar_beat.beat.eop) begin
         stream_stomp[stream] = ibm_xbar_beat.stomp_map;
         check(ibm_arb_release.valid && ibm_arb_release.stream == ibm_xbar_beat.stream,
@@ -833,6 +918,8 @@ module tb_ibm_port #(
           stream_rate[free_stream] = rate;
           stream_grant_cycle[free_stream] = cycle + 1;
           stream_map[free_stream] = subset;
+          stream_grant_fast[free_stream] = subset & egress_fast_map;
+          stream_rise_cycle[free_stream] = -1;
           egress_busy |= subset;
         end
       end
@@ -1234,6 +1321,57 @@ module tb_ibm_port #(
           "%0d read copies checked for the drain, expected %0d", drain_checked, long_count));
   endtask
 
+  // One stored copy at a time to a 10G egress, which is raised to 25G once the
+  // copy's stream has started and sent a given number of beats: none (before
+  // its header), one, three, half and all but the last. Each beat after the rise must carry
+  // the raised figure of the interface's table.
+  task automatic phase_raised_prefill(input bit speed25, input int mtu, input int len);
+    localparam int EGRESS = 4;
+    tb_ibm_frame frame;
+    int beats;
+    int offsets[5];
+    int base_raised;
+    int wait_start;
+    setup_phase($sformatf("raised_prefill_%0dg_mtu_%0d", speed25 ? 25 : 10, mtu), speed25, 1'b1,
+                mtu);
+    begin_counts();
+    fast_refuse = 1'b1;
+    percent_grant = 100;
+    percent_room = 35;
+    base_raised = raised_streams;
+    beats = (len + 15) / 16 + 1;
+    offsets = '{0, 1, 3, beats / 2, beats - 2};
+
+    // The rows of the table that the model must give
+    check(model_raised_prefill(1518, 1'b1) == 88 && model_raised_prefill(9216, 1'b1) == 486 &&
+            model_raised_prefill(1518, 1'b0) == 68 && model_raised_prefill(9216, 1'b0) == 369,
+          "raised rows of the model against the interface table");
+
+    foreach (offsets[index]) begin
+      egress_fast_map[EGRESS] = 1'b0;
+      frame = new_frame(len, NUM_XPORTS'(1) << EGRESS, 1'b0, 1'b0, 1'b0);
+      raise_after_beats = offsets[index];
+      raise_cycle = -1;
+      raise_port = EGRESS;
+      tx_queue.push_back(frame);
+      wait_start = cycle;
+      while (!frame.delivered[EGRESS] && cycle - wait_start < 20_000) begin
+        @(posedge clk);
+      end
+      check(frame.delivered[EGRESS] && raise_cycle >= 0, $sformatf(
+            "frame %0d to %0d delivered %0d, egress raised at %0d after %0d beats",
+            frame.id, EGRESS, frame.delivered[EGRESS], raise_cycle, offsets[index]));
+      raise_port = -1;
+      drain(20);
+    end
+    end_phase();
+    egress_fast_map[EGRESS] = 1'b0;
+    $display("tb_ibm: port %0d phase %s: %0d copies raised under a read", DUT_PORT, phase_name,
+             raised_streams - base_raised);
+    check(raised_streams - base_raised == 5, $sformatf(
+          "%0d copies checked after a rise, expected 5", raised_streams - base_raised));
+  endtask
+
   task automatic phase_cpu_limit(input int count);
     setup_phase("cpu_limit", 1'b1, 1'b1, 1518);
     begin_counts();
@@ -1327,7 +1465,13 @@ module tb_ibm_port #(
       stream_map[stream]   = '0;
       stream_stomp[stream] = '0;
       stream_meta[stream]  = '0;
+      stream_grant_fast[stream] = '0;
+      stream_rise_cycle[stream] = -1;
     end
+    raise_port = -1;
+    raise_after_beats = 0;
+    raise_cycle = -1;
+    raised_streams = 0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -1358,6 +1502,10 @@ module tb_ibm_port #(
       phase_prefill_drain(1'b1, 4000, 3, 500);
       phase_prefill_drain(1'b0, 1518, 8, 200);
       phase_prefill_drain(1'b0, 4000, 3, 250);
+      phase_raised_prefill(1'b1, 1518, 1500);
+      phase_raised_prefill(1'b1, MTU_MAX, 4000);
+      phase_raised_prefill(1'b0, 1518, 1500);
+      phase_raised_prefill(1'b0, MTU_MAX, 4000);
       phase_random("resets_25g", 1'b1, 1'b1, 500, 1'b1, 60);
       phase_random("resets_10g", 1'b0, 1'b1, 300, 1'b1, 20);
       phase_random("resets_congested_25g", 1'b1, 1'b1, 300, 1'b1, 5);
