@@ -69,6 +69,11 @@ class Expected:
         self.replay(scenario, log)
         if scenario.get("notes", {}).get("speed_rule"):
             speed.apply(self, log, scenario)
+        # A case may judge the fast path's idle rule by the captures where the model's own
+        # estimate cannot be sure
+        self.speed_hold_range = {}
+        if scenario.get("notes", {}).get("idle_from_pins"):
+            speed.reconcile_with_pins(self, log, scenario)
 
     def stopped_windows(self, log):
         """(port, start, end) in which a port is surely stopped: from the response of the

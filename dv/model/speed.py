@@ -121,6 +121,23 @@ def ingress_moved(copy, changes, decision):
     return speed != copy.ingress_speed
 
 
+def lowered_while_stored(copy, changes):
+    """The first change that commits a stored copy's egress down to its ingress speed after
+    the frame's SOF, when the copy was stored only because its egress was faster.
+
+    The interface allows cut-through from the buffer when the egress is not faster than the
+    ingress but does not say in which cycle the speeds are compared, so such a copy may still
+    wait for its frame's end or leave cut through once the lower speed is committed.
+    """
+    if not getattr(copy, "ingress_cut", 0) or copy.egress_speed <= copy.ingress_speed:
+        return None
+    later = [change for change in changes
+             if change.port == copy.egress and change.committed > copy.sof_cycle]
+    if later and later[0].new <= copy.ingress_speed:
+        return later[0]
+    return None
+
+
 def apply(expected, log, scenario):
     """Turns the model's copies into their outcomes under the speed changes of the run.
 
@@ -160,6 +177,12 @@ def apply(expected, log, scenario):
             continue
         change = later[0]
         outcome, kind = copy_outcome(copy, change, decision)
+        if kind == "stored-kept" and scenario.get("notes", {}).get("store_either"):
+            lowered = lowered_while_stored(copy, later)
+            if lowered is not None:
+                kind = "stored-or-cut"
+                copy.store_after = None
+                copy.cut_after = lowered.committed
         copy.speed_kind = kind
         copy.speed_change = change
         expected.speed_outcomes.append((copy, outcome))
@@ -182,3 +205,75 @@ def apply(expected, log, scenario):
                 copy.fixed_cycle = None
             elif copy.fixed_cycle is not None:
                 copy.fixed_cycle = launch
+
+
+def tail_strobe(frame, switches, initial, phase):
+    """Strobe that counts for a capture's /T/ in the fast path's idle rule: the one that takes
+    the word holding /T/, or the next one when /T/ is in lane 13 or above."""
+    speed = speed_at(switches, frame.port, frame.cycle, initial.get(frame.port, 1))
+    position = frame.lane + 8 + len(frame.data) + int(frame.error)
+    tail = tb.strobe_after(frame.cycle, position // 16, speed, phase)
+    if position % 16 >= 13:
+        tail = tb.strobe_after(tail, 1, speed, phase)
+    return tail
+
+
+def committed_speed(changes, port, cycle, initial):
+    speed = initial.get(port, 1)
+    for change in changes:
+        if change.port == port and change.committed <= cycle:
+            speed = change.new
+    return speed
+
+
+def reconcile_with_pins(expected, log, scenario):
+    """Fast-path grants judged by the captures where the model's idle estimate cannot be sure.
+
+    Under random traffic the model's estimate of when an egress turns idle can be off, so it
+    can take a copy for fast that the pins show was not (an earlier capture still had its /T/
+    to send at D - 2) or for buffered when it may have been fast. A copy that the pins show
+    busy loses its fixed cycle and any hold the model gave it, and a copy that may have been
+    fast, of a 10G frame whose egress was committed to 25G from D to L - 1, may add one to
+    CNT_SPEED_HOLD. The allowed spread of each ingress's count goes to
+    expected.speed_hold_range as (fewer, more).
+    """
+    changes = speed_changes(expected, log)
+    switches = pattern_switches(log, "tx")
+    initial = {int(port): pcs["speed"] for port, pcs in scenario["pcs"].items()}
+    tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
+    cut = {int(port): value for port, value in scenario["notes"].get("cut", {}).items()}
+    tails = {}
+    for frame in log.tx:
+        tails.setdefault(frame.port, []).append(
+            (frame.cycle, tail_strobe(frame, switches, initial, tx_phase.get(frame.port, 0))))
+    spread = {}
+    for copy in expected.copies:
+        if copy.ingress >= expected.num_ports or not hasattr(copy, "decided"):
+            continue
+        earliest = copy.decided
+        # A 10G lookup that waits for the other port of its pair decides a cycle later
+        latest = copy.decided + (copy.ingress_speed == tb.SPEED_10G)
+        busy = [tail for start, tail in tails.get(copy.egress, ()) if start < earliest]
+        surely_busy = any(tail > latest - 1 for tail in busy)
+        maybe_busy = any(tail > earliest - 3 for tail in busy)
+        held = getattr(copy, "speed_held", False) or getattr(copy, "speed_kind", None) == "held"
+        fewer, more = spread.get(copy.ingress, (0, 0))
+        if (copy.fast or held) and surely_busy:
+            copy.fast = False
+            copy.fixed_cycle = None
+            copy.pins_busy = True
+            fewer += held
+        elif (copy.fast or held) and maybe_busy:
+            copy.fixed_cycle = None
+            fewer += held
+        elif not copy.fast and not held and not surely_busy and cut.get(copy.ingress):
+            launch = copy.sof_cycle + tb.L_LAUNCH[copy.ingress_speed] - 1
+            same = all(committed_speed(changes, copy.egress, cycle, initial) == copy.ingress_speed
+                       for cycle in (earliest - 2, earliest - 1))
+            raised = copy.ingress_speed == tb.SPEED_10G and any(
+                change.port == copy.egress and earliest <= change.committed <= launch
+                and change.new == tb.SPEED_25G for change in changes)
+            if same and raised:
+                more += 1
+        spread[copy.ingress] = (fewer, more)
+    expected.speed_hold_range = spread

@@ -515,6 +515,7 @@ class Switch:
                         sof_cycle=sof, sof_lane8=lane8, device_id=self.device_id,
                         must=record.get("must", True), ptp_ok=ptp_ok, ingress_mtu=settings.mtu,
                         untagged=len(edited) < len(body), tx_history=self.tx_history[egress])
+            copy.ingress_cut = settings.cut
             queue_key = (ingress, egress, decision["mc_class"])
             if self.egress_idle_from[egress] is not None:
                 tail_gone = decided >= self.egress_idle_from[egress]

@@ -63,6 +63,8 @@ def first_difference(expected, seen):
     return min(len(expected), len(seen))
 
 
+# Bytes of a timestamp trailer
+TRAILER_BYTES = 12
 # Bytes a cut frame must hold to be paired with a copy by its prefix: the addresses, the
 # EtherType or tag and the first payload bytes, where the test frames carry their number
 CUT_MATCH_BYTES = 24
@@ -106,14 +108,23 @@ class FrameMatcher:
         if (copy.cut_ok and (frame.error or frame.broken) and len(frame.data) >= CUT_MATCH_BYTES
                 and self.expected.touches_reset({frame.port, copy.ingress}, frame.cycle, end)):
             # A reset may end the frame anywhere, with or without an FCS
-            return expected.startswith(frame.data) or expected.startswith(frame.data[:-4])
+            if expected.startswith(frame.data) or expected.startswith(frame.data[:-4]):
+                return True
         if copy.loose and frame.error and len(frame.data) >= 4:
             # A code error or reset may replace one byte or cut the frame short
             body = frame.data[:-4]
             if len(body) > len(expected) - 4 or eth.stomp(body) != frame.data:
                 return False
             differences = sum(1 for left, right in zip(body, expected) if left != right)
-            return differences <= 1
+            if differences <= 1:
+                return True
+            # A frame cut short at its ingress still gets its egress's trailer, right after the
+            # bytes that came in
+            if copy.trailer and len(body) >= TRAILER_BYTES:
+                trailer = expected[-4 - TRAILER_BYTES:-4]
+                head = body[:-TRAILER_BYTES]
+                differences = sum(1 for left, right in zip(head, expected) if left != right)
+                return body[-TRAILER_BYTES:] == trailer and differences <= 1
         return False
 
     def run(self):
@@ -612,6 +623,12 @@ def check_counters(tally, expected, log, scenario):
             wanted = sum(expected.results.get(ident, {}).get("speed_holds", 0)
                          for ident, (rx_port, _, _) in log.rx.items()
                          if rx_port == port and log.rx_end.get(ident, issue) < issue)
+            fewer, more = expected.speed_hold_range.get(port, (0, 0))
+            if fewer or more:
+                tally.check("counter", wanted - fewer <= value <= wanted + more,
+                            f"port {port} speed_hold reads {value}, expected {wanted - fewer} "
+                            f"to {wanted + more}")
+                continue
         elif name == "drop_cpu_limit":
             # Once the CPU has read everything, each CPU copy of the port's frames reached
             # it, was dropped at the limit, or went with a frame that failed admission,
@@ -655,8 +672,10 @@ def check_speed_holds(tally, expected, log):
             continue
         value = low[3] | (high[3] << 32)
         wanted = expected.speed_holds.get(port, 0)
-        tally.check("counter", value == wanted, f"port {port} speed_hold reads {value}, "
-                    f"expected {wanted}")
+        fewer, more = expected.speed_hold_range.get(port, (0, 0))
+        tally.check("counter", wanted - fewer <= value <= wanted + more,
+                    f"port {port} speed_hold reads {value}, expected {wanted - fewer} to "
+                    f"{wanted + more}")
 
 
 def check_sweep(tally, expected, log, matcher, scenario):

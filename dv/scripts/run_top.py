@@ -84,6 +84,10 @@ CASES += ("cpu_bound_mixed",)
 CASES += ("speed_jumbo_sweep",)
 # Two COMMITs around a fast-path decision
 CASES += ("fast_path_speed_commit",)
+# Random traffic under random speed commits, stops and soft resets, then a clean phase
+CASES += ("chaos_speed_stop",)
+# A 10G ingress stopped at every phase of its fast-path copy's words
+CASES += ("stop_ingress_cut_10g",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
