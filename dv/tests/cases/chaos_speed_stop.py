@@ -33,7 +33,7 @@ JUMBO_PORTS = 2
 
 # Chaos phase, the drain after it and the clean phase, in cycles of the run's epoch
 CHAOS_START = 60
-CHAOS_END = 26000
+CHAOS_END = 40000
 QUIET_END = 2500
 JUMBO_QUIET_END = 9000
 DRAIN = 3500
@@ -48,9 +48,9 @@ JUMBO_CHANCE = 0.012
 JUMBO_SIZES = (2048, 9216)
 
 # Speed commits and stops
-COMMIT_SPACING = (1200, 3200)
+COMMIT_SPACING = (600, 1800)
 COMMIT_PORTS = (1, 3)
-STOP_SPACING = (500, 2200)
+STOP_SPACING = (400, 1600)
 STOP_LENGTHS = ((8, 60), (60, 400), (400, 1500))
 STOP_REST = 80
 BUSY_READ_AFTER = 20
@@ -282,6 +282,10 @@ def clean_phase(plan, rng, start):
             wire = frame_cycles(size, SPEED_10G)
             end = max(end, cycle + int(2.2 * wire) + 500)
             cycle += wire + CLEAN_GAP + rng.randrange(CLEAN_GAP)
+            if ingress in plan.jumbo:
+                # Each frame gone before the next, so that admission, which reserves a
+                # frame of the 9,216-byte MTU, surely finds room
+                cycle += int(1.5 * wire) + CLEAN_GAP
     return end
 
 
@@ -581,9 +585,11 @@ def check_clean(tally, expected, matcher, scenario):
     wanted = sum(bin(maps[ident]).count("1") for ident in clean)
     tally.check("clean", len(copies) == wanted, f"the model gives {len(copies)} copies of the "
                 f"clean phase, the tables {wanted}")
-    loose = [copy for copy in copies if not copy.must or copy.stomp or copy.cut_ok]
-    tally.check("clean", not loose, f"{len(loose)} copies of the clean phase are optional or "
-                f"stomped in the model, such as frame {loose[0].frame_id if loose else None}")
+    # The model's admission estimate may leave a copy optional, which the count of whole
+    # copies below and the zero CNT_DROP_ADMISSION still hold to delivery
+    loose = [copy for copy in copies if copy.stomp or copy.cut_ok]
+    tally.check("clean", not loose, f"{len(loose)} copies of the clean phase are stomped or "
+                f"cut by a stop in the model, such as frame {loose[0].frame_id if loose else None}")
     delivered = [copy for copy, frame in matcher.matched if copy.frame_id in clean
                  and not (frame.error or frame.broken)]
     fixed = sum(1 for copy in copies if copy.fixed_cycle is not None)
@@ -593,10 +599,11 @@ def check_clean(tally, expected, matcher, scenario):
           "cycle")
 
 
-def fast_by_pins(copy, frame, expected, log, scenario, windows, switches, changes, tails):
+def fast_by_pins(copy, frame, scenario, windows, switches, changes, tails, queued):
     """True when a copy that left at its launch strobe may have been granted on the fast path
     by what the pins show: its ingress cuts through, both ports ran and were committed to the
-    frame's speed, and no earlier capture on the egress still had its /T/ to send at D - 2.
+    frame's speed, no earlier copy of its ingress to the egress still waited, and no earlier
+    capture on the egress still had its /T/ to send at D - 2.
     The model's own idle estimate of an egress is kept conservative, so under this case's
     traffic it often takes a copy for buffered that the switch may send on the fast path."""
     initial = {int(port): pcs["speed"] for port, pcs in scenario["pcs"].items()}
@@ -614,6 +621,10 @@ def fast_by_pins(copy, frame, expected, log, scenario, windows, switches, change
     for port, _, begin, end in windows:
         if port in (copy.ingress, copy.egress) and begin <= decision <= end:
             return False
+    # A copy of the same ingress decided earlier and still waiting keeps the egress busy
+    if any(decided < decision - 1 and departure > decision + 1
+           for decided, departure in queued.get((copy.ingress, copy.egress), ())):
+        return False
     # One cycle of slack for the decision cycle of a 10G lookup that waits for its pair
     return not any(other.cycle < decision and tail > decision - 1
                    for other, tail in tails.get(copy.egress, ()))
@@ -631,6 +642,10 @@ def check_prefill(tally, expected, log, matcher, scenario, windows):
         phase = scenario["pcs"][str(frame.port)]["tx_phase"]
         tails.setdefault(frame.port, []).append(
             (frame, speed_rule.tail_strobe(frame, switches, initial, phase)))
+    queued = {}
+    for copy, frame in matcher.matched:
+        queued.setdefault((copy.ingress, copy.egress), []).append(
+            (getattr(copy, "decided", frame.cycle), frame.cycle))
     checked = fast = 0
     for copy, frame in matcher.matched:
         if copy.fast or copy.ingress >= expected.num_ports:
@@ -645,8 +660,7 @@ def check_prefill(tally, expected, log, matcher, scenario, windows):
         if frame.cycle >= bound:
             tally.check("prefill", True)
             continue
-        allowed = fast_by_pins(copy, frame, expected, log, scenario, windows, switches, changes,
-                               tails)
+        allowed = fast_by_pins(copy, frame, scenario, windows, switches, changes, tails, queued)
         fast += allowed
         tally.check("prefill", allowed, f"frame {copy.frame_id} {copy.ingress}->{copy.egress} "
                     f"at {SPEED_NAMES[speed]}: /S/ at {frame.cycle}, before {bound}, when its "
