@@ -89,6 +89,10 @@ CASES += ("stop_speed_hold",)
 CASES += ("hold_bad_frames",)
 # Table, settings, counter and time-base requests at random times under random traffic
 CASES += ("meet_random",)
+# Random traffic under random speed commits, stops and soft resets, then a clean phase
+CASES += ("chaos_speed_stop",)
+# A 10G ingress stopped at every phase of its fast-path copy's words
+CASES += ("stop_ingress_cut_10g",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
