@@ -1045,9 +1045,17 @@ register through the group select unregistered, and the egress FIFO and the
 first half of the editor take it in that cycle. So a word still reaches the
 transmit output register in the same cycle as before. The CPU port's crossbar
 output keeps both registers. A word with patched lanes stays in the output register until its
-new values are ready, and the editor takes the next frame's header only once
-the last word of the current frame has left it, because that word is still
-patched from the current frame's state.
+new values are ready. The editor takes the next frame's header once the end
+word of the current frame has left that register, because the end word may
+still be patched from the current frame's state. A frame whose last word
+holds only pad or trailer bytes is the exception. That word never holds
+patched lanes, so the header goes with it and the correction state is handed
+to the next frame in the same cycle. This saves a cycle behind every frame
+with such a tail. For example, a 96-byte tagged event message behind a
+72-byte message at 25G may start in lane 8 of the word that holds the
+previous /T/ only if its old correctionField, which ends in its third beat,
+is already held when that word is loaded, and without the saved cycle it
+comes one cycle late.
 
 A frame that comes through the bypass launches /S/ at the first strobe at or
 after its ingress SOF cycle plus 12 (10G ingress) or 15 (25G ingress). The arbiter sends a

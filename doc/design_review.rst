@@ -247,7 +247,10 @@ against the design.
        /S/ word is loaded at 25G, and the register holds the value of
        whichever cycle it is. These messages now start in lane 0 where the gap
        rule gives it, and a burst of 64-byte Syncs leaves exactly as a burst
-       of plain frames does.
+       of plain frames does. The editor takes the next header together with
+       the last word of a frame's tail, so a tagged message whose old
+       correctionField ends in its third beat is held in time for a lane-8
+       start in the word of the previous /T/.
      - top-level cases ``ptp_sync_lane0_25g``, ``gap_ready_ptp`` (ready gaps held to the shortest, lane 0 included)
        and ``ptp_sync_rate`` (lane of every Sync; the case still fails on the
        loss of its known issue); egress unit test (25G lane-0 messages over

@@ -125,6 +125,8 @@ module tg_editor
   logic ptp_on_early;
 
   logic emit;
+  logic tail_header;
+  logic frame_open;
   logic [TAIL_W-1:0] end_tail_taken;
   logic emit_eop;
   logic [NBYTES_W-1:0] emit_nbytes;
@@ -173,6 +175,8 @@ module tg_editor
   tg_beat_t offer_second;
   tg_edit_state_e offer_state;
   logic stage_offer_q;
+  // The frame of the end word in the output register has already been closed
+  logic stage_closed_q;
   tg_beat_t stage_next_q;
   logic stage_next_valid_q;
   tg_edit_state_e offer_state_q;
@@ -320,6 +324,7 @@ module tg_editor
     step = 1'b0;
     fifo_pop = 1'b0;
     desc_valid = 1'b0;
+    tail_header = 1'b0;
 
     unique case (state_q)
       EDIT_IDLE: begin
@@ -386,6 +391,15 @@ module tg_editor
           emit_eop = 1'b1;
           emit_nbytes = NBYTES_W'(merged_count);
           state_next = EDIT_IDLE;
+          // The next header goes with the last tail word, which never holds
+          // PTP fields, so a message behind a frame with a tail reaches its
+          // old values a cycle sooner
+          if (head_is_header && stage_ready) begin
+            desc_valid = 1'b1;
+            tail_header = desc_ready;
+            fifo_pop = desc_ready;
+            state_next = desc_ready ? EDIT_BODY : EDIT_IDLE;
+          end
         end
         residue_count_next = emit_eop ? '0 : merged_count - COUNT_W'(LANES);
         step = stage_ready;
@@ -401,6 +415,8 @@ module tg_editor
       residue_count_next = residue_count_q;
     end
   end
+
+  assign frame_open = step && head_is_header && ((state_q == EDIT_IDLE) || tail_header);
 
   always_comb begin
     for (int index = 0; index < RESIDUE_BYTES; index++) begin
@@ -501,20 +517,25 @@ module tg_editor
       stage_valid_q <= 1'b0;
       stage_offer_q <= 1'b0;
       stage_next_valid_q <= 1'b0;
+      stage_closed_q <= 1'b0;
     end else if (editor_flush) begin
       stage_valid_q <= 1'b0;
       stage_offer_q <= 1'b0;
       stage_next_valid_q <= 1'b0;
+      stage_closed_q <= 1'b0;
     end else if (offer_taken) begin
-      stage_valid_q <= stage_next_valid_q;
-      stage_offer_q <= 1'b0;
+      stage_valid_q  <= stage_next_valid_q;
+      stage_offer_q  <= 1'b0;
+      stage_closed_q <= 1'b0;
     end else if (offer_refresh) begin
       stage_valid_q <= 1'b1;
       stage_offer_q <= 1'b1;
       stage_next_valid_q <= !end_in_word;
+      stage_closed_q <= 1'b0;
     end else if (stage_ready) begin
-      stage_valid_q <= emit;
-      stage_offer_q <= 1'b0;
+      stage_valid_q  <= emit;
+      stage_offer_q  <= 1'b0;
+      stage_closed_q <= tail_header;
     end
   end
 
@@ -631,20 +652,6 @@ module tg_editor
         end
 
         unique case (state_q)
-          EDIT_IDLE: begin
-            if (head_is_header) begin
-              // Per-frame settings taken here
-              first_beat_q <= 1'b1;
-              sop_pending_q <= 1'b1;
-              untag_q <= fifo_head.untag;
-              beat_count_q <= '0;
-              captured_q <= 1'b0;
-              cancel_q <= 1'b0;
-              untagged_q <= 1'b0;
-              prefill_words_q <= fifo_head.prefill_words;
-              sent_q <= '0;
-            end
-          end
           EDIT_BODY: begin
             first_beat_q <= 1'b0;
             if (beat_count_q < 3'(PARSE_BEATS)) begin
@@ -663,6 +670,19 @@ module tg_editor
           default: begin
           end
         endcase
+
+        // Per-frame settings taken here
+        if (frame_open) begin
+          first_beat_q <= 1'b1;
+          sop_pending_q <= 1'b1;
+          untag_q <= fifo_head.untag;
+          beat_count_q <= '0;
+          captured_q <= 1'b0;
+          cancel_q <= 1'b0;
+          untagged_q <= 1'b0;
+          prefill_words_q <= fifo_head.prefill_words;
+          sent_q <= '0;
+        end
       end
     end
   end
@@ -672,7 +692,7 @@ module tg_editor
     if (step) begin
       residue_q <= residue_next;
     end
-    if (step && state_q == EDIT_IDLE && head_is_header) begin
+    if (frame_open) begin
       trailer_bytes_q <= head_trailer;
     end
     if (step && end_active) begin
@@ -688,7 +708,7 @@ module tg_editor
       .clk(clk),
       .rst_n(rst_n),
       .parse_flush(editor_flush),
-      .parse_start(step && state_q == EDIT_IDLE && head_is_header),
+      .parse_start(frame_open),
       .parse_beat_valid(step && state_q == EDIT_BODY && head_is_data),
       .parse_beat(fifo_head.beat),
       .parse(parse)
@@ -743,9 +763,10 @@ module tg_editor
       .clk(clk),
       .rst_n(rst_n),
       .patch_flush(editor_flush),
-      .frame_start(step && state_q == EDIT_IDLE && head_is_header),
+      .frame_start(frame_open),
       .frame_fr(head_hdr.fr_stamp),
-      .frame_end((stage_take || offer_taken) && stage_beat_q.eop),
+      .frame_end(((stage_take || offer_taken) && stage_beat_q.eop && !stage_closed_q) ||
+                 (step && tail_header)),
       .start_taken(start_taken),
       .start_lane8(start_lane8),
       .port_speed(port_speed),
@@ -794,7 +815,7 @@ module tg_editor
       .start_waiting(start_waiting),
       .start_gap(start_gap),
       .start_taken(start_taken),
-      .frame_start(step && (state_q == EDIT_IDLE) && head_is_header),
+      .frame_start(frame_open),
       .frame_end(step && end_active),
       .settings_ahead(offer_mode),
       .start_seen(start_seen),
