@@ -216,8 +216,8 @@ module tg_editor
       head_trailer[index]   = head_hdr.tod_sec[31-index*8-:8];
       head_trailer[4+index] = head_hdr.tod_ns[31-index*8-:8];
     end
-    head_trailer[8]  = head_hdr.tod_frac[15:8];
-    head_trailer[9]  = head_hdr.tod_frac[7:0];
+    head_trailer[8] = head_hdr.tod_frac[15:8];
+    head_trailer[9] = head_hdr.tod_frac[7:0];
     head_trailer[DEVICE_ID_BYTE] = 8'h00;
     head_trailer[11] = 8'(fifo_head.src_port);
   end

@@ -178,10 +178,10 @@ module tg_editor_settings
         (sets_same_q && (history_fields[0] == history_fields[1])));
   end
 
-  assign start_seen   = start_seen_q;
-  assign start_open   = !start_seen_q && (start_owed_q == '0);
+  assign start_seen = start_seen_q;
+  assign start_open = !start_seen_q && (start_owed_q == '0);
   assign pattern_unsure = pattern_unsure_q;
   assign frame_ptp_on = frame_set_q.ptp_corr;
-  assign lead_ptp_on  = lead_set.ptp_corr;
+  assign lead_ptp_on = lead_set.ptp_corr;
 
 endmodule

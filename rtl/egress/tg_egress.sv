@@ -140,10 +140,10 @@ module tg_egress
 
   // Discard count. The stop drops every copy not yet started at once, and a
   // header dropped later first settles a bypass copy that started without it.
-  assign header_in = fifo_write && xbar_egress_beat.beat.hdr;
+  assign header_in   = fifo_write && xbar_egress_beat.beat.hdr;
   assign header_drop = xbar_egress_beat.valid && xbar_egress_beat.beat.hdr && beat_drop;
-  assign stop_start = port_off && !port_off_q;
-  assign unsent_now = unsent_q + UNSENT_W'(header_in) - UNSENT_W'(start_taken);
+  assign stop_start  = port_off && !port_off_q;
+  assign unsent_now  = unsent_q + UNSENT_W'(header_in) - UNSENT_W'(start_taken);
 
   always_comb begin
     unsent_left   = unsent_now;

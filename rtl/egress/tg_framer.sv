@@ -629,9 +629,9 @@ module tg_framer
       wire_open_q <= wire_open_next;
       flush_q     <= 1'b0;
       if (load_ok) begin
-        out_full_q <= load_real;
-        out_open_q <= next_open;
-        out_term_q <= load_real && word_has_term;
+        out_full_q  <= load_real;
+        out_open_q  <= next_open;
+        out_term_q  <= load_real && word_has_term;
         out_start_q <= load_real && next_start;
         if (load_real) begin
           for (int lane = 0; lane < LANES; lane++) begin
