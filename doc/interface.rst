@@ -1484,7 +1484,9 @@ is at offset 0 and the high half at offset 4. Reading a low half latches the
 high half of the same counter, and the next read of any high half returns the
 latched value, so a 64-bit value is read as low half, then high half. Counters
 start at zero after the block reset, are never cleared otherwise, and wrap at
-2\ :sup:`64`.
+2\ :sup:`64`. A value read holds every frame whose last byte crossed the
+port's pins 64 cycles or more before the read was issued, and no frame whose
+/S/ reached the pins after the read's response.
 
 .. list-table::
    :header-rows: 1
@@ -1498,7 +1500,8 @@ start at zero after the block reset, are never cleared otherwise, and wrap at
      - frames received, good and bad
    * - 1
      - ``CNT_RX_BYTES``
-     - bytes of the frames received, FCS included
+     - bytes of the frames received, FCS included. An oversize frame counts
+       the MTU bytes it was cut to, and falls into the bin of that length.
    * - 2
      - ``CNT_TX_FRAMES``
      - frames sent, stomped ones included
@@ -1936,7 +1939,10 @@ accept either order.
      - outcome
    * - table write and a frame's lookup of the same entry
      - order free. The frame gets either the old or the new entry whole and
-       keeps it for all its copies.
+       keeps it for all its copies. A frame whose /S/ reaches the pins more
+       than 40 cycles before the command's write gets the old entry, and one
+       whose /S/ comes more than 5 cycles after the poll that shows
+       ``TBL_STATUS`` done gets the new one.
    * - multicast group rewritten while its frames are in flight
      - frames looked up before the change keep the old map. Frames whose
        lookup starts after ``TBL_STATUS`` shows done get the new one.
