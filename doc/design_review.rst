@@ -54,6 +54,10 @@ Rows 65 to 68 were found by reading the design after the fix of row 39 and
 the port-stop rules. Rows 65, 66 and 68 are fixed, and row 67 does not hold
 against the design.
 
+Rows 69 to 72 were found by a reading of the design's last changes against
+the interface, with directed cases for rows 69 and 70, and by the random
+speed and stop case for row 72.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 33 8 32 22
@@ -1078,6 +1082,45 @@ against the design.
        it saw the rise.
      - ``a_stored_start_raised`` in every top-level case. Found by reading
        the design, and no case is built to hit the window.
+   * - 69
+     - A 600-byte 10G frame goes on the fast path to idle 10G egress 1. A
+       ``COMMIT`` raises egress 1 to 25G between the decision and the launch
+       cycle, so the copy is to be held, and the egress is stopped from the
+       frame's SOF + 10, before ``L - 1``. The copy is discarded and counted
+       in ``CNT_DROP_STOPPED``, but not in ``CNT_SPEED_HOLD``, while the
+       counter's text could be read as counting every copy the rise would
+       have held.
+     - low
+     - Fixed in the interface. The hold is taken in ``L - 1``, a copy whose
+       egress stops before that cycle counts only in ``CNT_DROP_STOPPED``,
+       and for a stop in ``L - 1`` or ``L`` the order is free.
+     - top-level case ``stop_speed_hold``
+   * - 70
+     - A 10G ingress sends bad frames (bad FCS, code error, runt) to idle
+       10G egress 1, whose rise to 25G is committed before the frame's
+       decision, so the copy goes to the buffer and is stored. The
+       reference model still required the copy to leave.
+     - low
+     - The design was right and the model was fixed: a stored copy of a bad
+       frame is dropped, as the interface states for every bad frame.
+     - top-level case ``hold_bad_frames``
+   * - 71
+     - The interface's counter section said that the CPU port's counter 24
+       stays at zero, while its table and the port stop section count the
+       copies that arrive at a stopped CPU port there.
+     - low
+     - Fixed in the interface. Counter 24 of the CPU port counts them.
+     - top-level case ``cpu_stop_drops``
+   * - 72
+     - In ``chaos_speed_stop`` seeds 2 and 4, a unicast copy takes the fast
+       path to an egress for which a multicast copy of the same ingress,
+       decided earlier, is still queued, while the interface's idle rule
+       counts every copy decided before ``D`` and not yet gone.
+     - low
+     - Not fixed. Order per class holds and every frame is whole, so only
+       the path and the departure cycle differ from the rule.
+     - top-level case ``chaos_speed_stop`` on seeds 2 and 4 (``make test``
+       runs seed 1), a known issue
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
