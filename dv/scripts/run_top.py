@@ -44,7 +44,7 @@ CASES += ("ptp_general", "port_disable_rx", "bad_fcs_fast_phases", "ptp_sync_rat
 # Fast path at its edges, multicast across speeds, the learn rate and receive settings
 CASES += ("fastpath_streams_busy", "idle_egress_edge", "multicast_mixed_speed",
           "learning_rate", "rx_commit_boundary", "cpu_egress_load", "reserved_head_busy",
-          "fastpath_collide", "fastpath_meets_queued")
+          "fastpath_collide", "fastpath_meets_queued", "fastpath_queued_other_class")
 # PTP at 25G egresses, runts at every strobe phase and transmit settings at departure
 CASES += ("runt_phases_25g", "runt_rx_phases_25g", "runt_rx_phases_25g_b", "runt_rx_phases_25g_c",
           "runt_rx_phases_25g_d", "ptp_sync_lane0_25g", "ptp_stored_udp_25g", "tx_commit_sweep",
