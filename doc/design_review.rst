@@ -1119,8 +1119,9 @@ speed and stop case for row 72.
      - low
      - Not fixed. Order per class holds and every frame is whole, so only
        the path and the departure cycle differ from the rule.
-     - top-level case ``chaos_speed_stop`` on seeds 2 and 4 (``make test``
-       runs seed 1), a known issue
+     - top-level case ``fastpath_queued_other_class``, and
+       ``chaos_speed_stop`` on seeds 2 and 4 (``make test`` runs seed 1),
+       both known issues
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
