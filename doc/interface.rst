@@ -242,7 +242,8 @@ control flag set carries a control character:
 A frame is sent as /S/, six preamble bytes (0x55) and the SFD (0xD5), followed
 by the frame from the destination address to the FCS, and closed by /T/ in the
 lane after the last FCS byte. /S/ is always in lane 0 or lane 8. Lanes after
-/T/ in the same word hold /I/, and words between frames hold /I/ in every lane.
+/T/ in the same word hold /I/, or /S/ in lane 8, and words between frames hold
+/I/ in every lane.
 Frame lengths in this document count from the first byte of the destination
 address to the last byte of the FCS.
 
@@ -295,8 +296,16 @@ the framing above and checks each frame:
      - bad, counted as ``CNT_DROP_CODE``
 
 A frame counts one reason only, the first of code error, oversize, runt and
-FCS that applies. A /S/ inside a frame ends that frame with a code error and
-starts a new one. A bad frame is never sent from the buffer after its end.
+FCS that applies. The drops of its forwarding decision (``CNT_DROP_VLAN``,
+``CNT_DROP_ADMISSION``, ``CNT_DROP_CPU_LIMIT``) are counted at the decision,
+also for a frame that later proves bad.
+
+A /S/ inside a frame ends that frame with a code error and starts a new one. A
+control character other than /T/ and /E/ ends the frame there with a code
+error. /E/ does not end a frame and counts as one of its bytes. The receive MAC
+takes any gap that puts /S/ in lane 0 or lane 8.
+
+A bad frame is never sent from the buffer after its end.
 A copy that has started when the verdict comes always leaves, whole and
 stomped (see `Transmit`_), and every other copy is dropped. A copy has started
 once it is granted on the fast path, even when the verdict comes before its
@@ -476,7 +485,8 @@ valid is high, ``D`` is:
        its pair
      - 7 to 9
    * - 25G
-     - ``V3 + 3``
+     - ``V3 + 3``, and at least 8 when /S/ is in lane 8 of the word of the
+       ingress's previous /T/
      - 7 or 8
 
 Ports ``2k`` and ``2k + 1`` share a table copy, which takes the first-word
@@ -571,7 +581,8 @@ of its ingress and is limited by ``CPU_PAGE_LIMIT``, so a CPU that stops
 reading never holds up the other queues. The CPU queue can hold up to
 ``CPU_PAGE_LIMIT`` - 1 pages plus those of the copy that reaches the limit. It
 alone never takes the room that admission needs as long as that sum, plus the
-pages reserved for a frame of the ingress MTU, is at most 64. With 1,518-byte
+pages reserved for a frame of the ingress MTU, is at most the pages of a
+buffer (64, or 8 in the proof build). With 1,518-byte
 frames and MTU that is true of every limit up to 53. With MTU 9,216 (37 pages)
 and CPU copies of three pages, the limit must be 25 or less.
 The fields used are parsed from the first 48 bytes of the frame. A field that
@@ -592,12 +603,15 @@ At 10G the decision can be taken twice. An early decision from the first 16
 frame bytes drives the copies that cut through, and the final decision from the
 first 48 bytes follows. Copies launched outside the final map are stomped and
 counted as ``CNT_DECISION_STOMP`` at the ingress, and copies that the final map
-adds are sent from the buffer. Every frame takes the early decision at 10G,
-frames to 01:00:5E:00:00:xx included (224.0.0.0/24, but also groups such as
-239.0.0.x and 224.0.0.107 that share those MAC addresses). When the third word
-shows an IGMP frame to be trapped, the copies already launched are stomped, so
-at 10G an IGMP report sent to an installed group is stomped on that group's
-ports and reaches the CPU. At 25G the final decision is the only one.
+adds are sent from the buffer. A launched copy outside the final map whose /S/
+has not been taken when the final decision comes may be discarded instead of
+stomped. It counts in ``CNT_DECISION_STOMP`` either way. Every frame takes the
+early decision at 10G, frames to 01:00:5E:00:00:xx included (224.0.0.0/24, but
+also groups such as 239.0.0.x and 224.0.0.107 that share those MAC addresses).
+When the third word shows an IGMP frame to be trapped, the copies already
+launched are stomped, so at 10G an IGMP report sent to an installed group is
+stomped on that group's ports and reaches the CPU. At 25G the final decision is
+the only one.
 
 A 10G frame to an IPv4 group forwards early on the union of the port maps of
 all multicast entries of its VID that share the group's low 23 bits (normally
@@ -608,14 +622,14 @@ VLAN handling
 ~~~~~~~~~~~~~
 
 Each VLAN entry holds a member map and an untag map. A tagged frame leaves an
-egress whose untag bit is set with its tag removed. The switch never adds a
-tag, so an untagged frame leaves untagged everywhere. A frame shortened by
-untagging below 60 bytes, counting the trailer when there is one, gets zero
-bytes added before the trailer until it reaches 60, so it never leaves
-shorter than 64 bytes.
+Ethernet egress whose untag bit is set with its tag removed. The switch never
+adds a tag, so an untagged frame leaves untagged everywhere. A frame shortened
+by untagging below 60 bytes, counting the trailer when there is one, gets zero
+bytes added before the trailer until it reaches 60, so it never leaves shorter
+than 64 bytes.
 
-After the block reset VLAN 1 has every port and the CPU as members and every
-port untagged. Every other VLAN has no members.
+After the block reset VLAN 1 has every port and the CPU as members, and every
+bit of its untag map set. Every other VLAN has no members.
 
 Order
 ~~~~~
@@ -654,7 +668,8 @@ stops, which is counted as a code error.
      - dropped
      - ``CNT_DROP_VLAN``, ingress
    * - 10G final decision differs from the early one
-     - stomped when outside the final map
+     - stomped when outside the final map, or discarded when its /S/ has not
+       been taken
      - missing copies sent from the buffer
      - ``CNT_DECISION_STOMP``, ingress
    * - CPU copies of an ingress over ``CPU_PAGE_LIMIT``
@@ -1029,8 +1044,9 @@ Departure stamp
 ~~~~~~~~~~~~~~~
 
 The departure stamp is the time of the strobe cycle that takes the /S/ word,
-plus eight byte times at the egress speed when /S/ is in lane 8, plus the
-egress ``PORT_TX_COMP``.
+plus eight byte times at the speed of the copy's transmit set when /S/ is in
+lane 8, plus the egress ``PORT_TX_COMP``. This differs from the wire only for a
+copy whose /S/ strobe is in cycle ``w + 6`` of a speed ``COMMIT``.
 
 Trailer
 ~~~~~~~
@@ -1039,8 +1055,7 @@ An egress port can add a 12-byte timestamp trailer (``PORT_CFG`` trailer). In
 append mode the frame keeps its original FCS as payload, the trailer follows,
 and a new FCS closes the frame, which grows by 16 bytes. In replace mode the
 original FCS is removed and the trailer and a new FCS take its place, so the
-frame grows by 12 bytes. Frames to the CPU never carry a trailer. Fields are in
-network byte order:
+frame grows by 12 bytes. Fields are in network byte order:
 
 .. list-table::
    :header-rows: 1
@@ -1061,13 +1076,14 @@ network byte order:
 PTP transparent clock
 ~~~~~~~~~~~~~~~~~~~~~
 
-With PTP correction on at the egress, the egress acts as a one-step
-transparent clock for PTPv2 event messages over Ethernet (EtherType 0x88F7)
-and over UDP/IPv4 (destination port 319), untagged or with one VLAN tag. A
-message is an event message when its versionPTP is 2 and its messageType is 0
-to 3. The egress finds these fields itself, and corrects a message only when
-its correctionField ends within the first 64 bytes of the frame as received,
-which holds for IPv4 headers of up to six words untagged and five tagged.
+With PTP correction on at the egress, the egress acts as a one-step transparent
+clock for PTPv2 event messages over Ethernet (EtherType 0x88F7) and over
+UDP/IPv4 (destination port 319), untagged or with one VLAN tag. A message is an
+event message when its versionPTP is 2 and its messageType is 0 to 3. The
+egress finds these fields itself, and corrects a message only when its
+correctionField ends within the first 64 bytes of the frame as received and
+before its FCS, which holds for IPv4 headers of up to six words untagged and
+five tagged.
 
 The residence time is the departure free-running stamp minus the ingress
 free-running stamp, in 2\ :sup:`-16` ns, modulo 2\ :sup:`48`. It is added to
@@ -1087,8 +1103,9 @@ Inject stream
 A frame from the CPU is one AXI4-Stream packet: a header beat, then the frame
 bytes without FCS, byte 0 in ``tdata[7:0]`` of the second beat, every beat
 full except the last, and ``tlast`` on the last beat. The switch appends the
-FCS. ``s_axis_tkeep`` is not used, because the header's length gives the bytes
-of the last beat.
+FCS. Only the ``s_axis_tkeep`` bit of the frame's last byte is read, on a
+``tlast`` beat that holds it: when it is clear the packet ends before its
+length and is dropped. Other ``tkeep`` bits are ignored.
 
 .. list-table:: Inject header beat
    :header-rows: 1
@@ -1106,10 +1123,10 @@ The frame goes to exactly the Ethernet ports in its map, and the CPU bit of the
 map is ignored. It is not looked up, filtered by VLAN or learned from, and it
 leaves unchanged apart from the egress's trailer and PTP correction. CPU frames
 are always stored whole before they are sent, and each is stamped in the cycle
-its header beat is taken. After a header beat ``s_axis_tready`` is held low
-until the CPU port's buffer has room for the whole frame, so the CPU is held
-back and nothing is dropped for lack of room. ``s_axis_tready`` is also low for
-a few cycles after each packet.
+its header beat is taken, with no compensation. After a header beat
+``s_axis_tready`` is held low until the CPU port's buffer has room for the
+whole frame, so the CPU is held back and nothing is dropped for lack of room.
+``s_axis_tready`` is also low for a few cycles after each packet.
 
 The header length decides the frame. A packet that ends before that length is
 dropped, and beats past it are taken and discarded up to ``tlast``. A header
@@ -1122,7 +1139,9 @@ Receive stream
 
 Frames and event messages for the CPU leave on ``m_axis``. A frame is a header
 beat followed by the frame bytes without FCS, ``tlast`` on the last beat. Only
-whole good frames reach the CPU.
+whole good frames reach the CPU. Frames to the CPU are sent as received: they
+are never untagged, corrected or given a trailer, and the CPU's untag bit and
+the CPU port's transmit settings are not used. The header gives the VID.
 
 .. list-table:: Receive header beat
    :header-rows: 1
@@ -1211,22 +1230,24 @@ holds eight, and an event that finds it full, or finds the CPU port stopped, is
 dropped and counted in ``EVENT_DROPS``. Events already queued when the CPU
 port stops are still delivered. Events travel between frames and never inside one. When both
 wait, the stream alternates between one event and one frame. A CPU that stops
-reading holds only its own copies and events. Other traffic keeps its latency
-and rate, and CPU copies beyond the page limit are dropped and counted.
+reading holds only its own copies and events while ``CPU_PAGE_LIMIT`` meets
+the condition under `Forwarding`_. Other traffic keeps its latency and rate,
+and CPU copies beyond the page limit are dropped and counted.
 
 Register bus
 ------------
 
 The AXI4-Lite slave takes one write and one read at a time. A write's address
-and data may arrive in either order. Every mapped word address answers OKAY
-and every other address, unaligned ones included, answers SLVERR, with read
-data 0 and no effect for a write. Byte strobes are honoured, so a write changes
-only the bytes whose ``wstrb`` bit is set. Fields that are read-only, and the
-bits of a register that no field uses, ignore writes and read as 0. Write-only
-registers read as 0. A read of a plain register whose address handshake is in
-cycle ``a`` returns the value the register holds in cycle ``a + 1``, with
-``s_axil_rvalid`` first high in cycle ``a + 3``. Counters answer a few cycles
-later.
+and data may arrive in either order. Every mapped word address answers OKAY and
+every other address, unaligned ones included, answers SLVERR, with read data 0
+and no effect for a write. Byte strobes are honoured, so a write changes only
+the bytes whose ``wstrb`` bit is set. A write of ``COMMIT``, ``TB_CTRL`` or
+``TBL_CMD`` acts only when ``wstrb[0]`` is set. Fields that are read-only, and
+the bits of a register that no field uses, ignore writes and read as 0.
+Write-only registers read as 0. A read of a plain register whose address
+handshake is in cycle ``a`` returns the value the register holds in cycle ``a +
+1``, with ``s_axil_rvalid`` first high in cycle ``a + 3``. Counters answer a
+few cycles later.
 
 Registers
 ~~~~~~~~~
@@ -1447,7 +1468,8 @@ The shadowed registers are read back as written, not as committed.
      - ``PORT_CFG``
      - RW, shadowed
      - ``[0]`` speed, 1 for 25G (1), ``[1]`` cut-through (1), ``[3:2]``
-       trailer: 0 off, 1 append, 2 replace (0), ``[4]`` PTP correction (0),
+       trailer: 0 off, 1 append, 2 replace, 3 acts as 2 (0), ``[4]`` PTP
+       correction (0),
        ``[5]`` learning (1)
    * - 0x08
      - ``PORT_MTU``
@@ -1473,7 +1495,8 @@ The shadowed registers are read back as written, not as committed.
        for it, or received by it, before its last stop ended
 
 A 1518-byte MTU admits an untagged frame of standard size. A tagged frame of
-1522 bytes needs an MTU of 1522.
+1522 bytes needs an MTU of 1522. ``PORT_RX_COMP`` and ``PORT_TX_COMP`` of the
+CPU port are not used.
 
 Counters
 ~~~~~~~~
@@ -1501,13 +1524,16 @@ port's pins 64 cycles or more before the read was issued, and no frame whose
    * - 1
      - ``CNT_RX_BYTES``
      - bytes of the frames received, FCS included. An oversize frame counts
-       the MTU bytes it was cut to, and falls into the bin of that length.
+       the MTU bytes it was cut to, and falls into the bin of that length. A
+       frame cut by its port's stop counts the bytes received before the stop,
+       and falls into the bin of that length.
    * - 2
      - ``CNT_TX_FRAMES``
      - frames sent, stomped ones included
    * - 3
      - ``CNT_TX_BYTES``
-     - bytes of the frames sent, FCS and trailer included
+     - bytes of the frames sent, FCS and trailer included. A stomped copy
+       that leaves in full counts all its bytes.
    * - 4 to 10
      - ``CNT_RX_64`` to ``CNT_RX_1519_MAX``
      - frames received of 64, 65 to 127, 128 to 255, 256 to 511, 512 to 1,023,
@@ -1539,10 +1565,12 @@ port's pins 64 cycles or more before the read was issued, and no frame whose
      - copies dropped because their egress was disabled or in soft reset
    * - 19
      - ``CNT_TX_CUT``
-     - frames sent cut-through
+     - frames sent cut-through: every copy granted on the fast path, held or
+       not and also when its frame ended before its /S/, and every copy whose
+       read from the buffer began before its frame had ended
    * - 20
      - ``CNT_TX_STORED``
-     - frames sent after being stored whole
+     - every other frame sent
    * - 21
      - ``CNT_TX_STOMPED``
      - frames sent stomped
@@ -1649,7 +1677,9 @@ frame that ``p`` received since the block reset came in at 10G, that frame and
 every frame of ``p`` whose /S/ falls within the next 4,095 cycles take no fast
 path, at either speed. Their copies are read from the buffer, and cut through where `Settings`_
 allows it. This keeps the faster bypass from starving copies whose read began
-while the port ran at 10G.
+while the port ran at 10G. The window counts cycles whether the port runs or
+not, and a stop or soft reset neither restarts nor ends it. Frames that a
+stopped port ignores are not received, so they are never the previous frame.
 
 For example, a 10G frame with ``D = 7`` is granted on the fast path to idle
 10G egress 5. A ``COMMIT`` with write cycle 6 raises port 5 to 25G, in the
@@ -1669,7 +1699,8 @@ cycle ``t`` carries the value of cycle ``t - 4``, so a write with write cycle
 none before.
 
 Cut-through from the buffer is allowed when the ingress is in cut-through mode,
-the egress is not faster than the ingress, and the egress is not the CPU.
+the egress is not faster than the ingress, and the egress is not the CPU. The
+egress speed is the one committed when the copy's read begins.
 Otherwise the copy waits until the frame is received whole and good. An
 ingress in store-and-forward mode takes no fast path either, so every copy of
 its frames leaves from the buffer once the frame is whole.
@@ -1768,15 +1799,19 @@ read as the result once ``TBL_STATUS`` shows done.
 
 A command ends with ``TBL_BAD_ARG`` and changes nothing when its operation does
 not fit the table (a VLAN operation on the unicast table, for instance), when a
-unicast insert names a group MAC address or a port above N, or when a
-multicast command names an address outside 224.0.0.0/4. Operation 0 does
-nothing and ends with ``TBL_OK``. Table commands send no event messages.
+unicast insert names a group MAC address or a port above N, or when a multicast
+command names an address outside 224.0.0.0/4. Operation 0 does nothing and ends
+with ``TBL_OK``. Operations 8 to 15, and every operation but 0 on table code 3,
+end with ``TBL_BAD_ARG``. Table commands send no event messages.
 
 Each change of an entry is atomic. A frame looks its entry up once and keeps
 the result, so every frame sees either the old or the new entry and never a
-mix. An insert that moves other entries to make room writes each moved entry
-in its new place before clearing its old one, so every entry can be found at
-every cycle.
+mix. The early and final decisions of a 10G frame are the exception: when a
+command changes an entry between them, the early decision may use the old entry
+and the final decision the new one, and the copies then follow the final
+decision as `Forwarding`_ gives. An insert that moves other entries to make
+room writes each moved entry in its new place before clearing its old one, so
+every entry can be found at every cycle.
 
 Reset and start-up
 ------------------
@@ -1836,7 +1871,10 @@ as an ingress.
 
 * It drops every frame it receives. A frame in progress when the port stops
   is ended as bad, so its cut-through copies are stomped and its buffered
-  copies dropped. The frame counts once as ``CNT_DROP_CODE``. Its copies that
+  copies dropped. Its stomped copies hold the bytes received, padded with
+  zeros to 60, then the trailer where the egress adds one, and an inverted
+  FCS. The frame counts once as ``CNT_DROP_CODE``. A frame already cut at its
+  MTU counts as oversize. Its copies that
   were queued before the stop, because its forwarding decision came first,
   are dropped at the queue heads like those of the next item and each counts
   as ``CNT_DROP_DISABLED``.
@@ -1912,15 +1950,18 @@ granted when the port stopped does not hold busy.
 
 For the CPU port, a stop also holds ``s_axis_tready`` low. A packet that was
 being injected is dropped and counted in ``INJECT_DROPS``, and once the port
-runs again its remaining beats are taken and discarded up to ``tlast``. No new frame or event enters the
-stream to the CPU while it is stopped. A copy of which any beat reaches the
-CPU egress while the port is stopped is dropped whole and adds one to
-``CNT_DROP_STOPPED`` of the CPU port. Copies queued
-for the CPU are dropped at the queue heads as for an Ethernet egress, and
-frames already complete in the CPU egress FIFO are still delivered on
-``m_axis``. So every copy to the CPU is delivered or counted once, in
-``CNT_DROP_ADMISSION``, ``CNT_DROP_CPU_LIMIT`` or ``CNT_DROP_DISABLED`` of its
-ingress or in ``CNT_DROP_STOPPED`` of the CPU port.
+runs again its remaining beats are taken and discarded up to ``tlast``. An
+injected frame's copies are queued when the buffer takes its header with room
+for it. A packet cut by a stop counts once in ``INJECT_DROPS``, and each copy
+already queued also counts as ``CNT_DROP_DISABLED`` of the CPU port. No new
+frame or event enters the stream to the CPU while it is stopped. A copy of
+which any beat reaches the CPU egress while the port is stopped is dropped
+whole and adds one to ``CNT_DROP_STOPPED`` of the CPU port. Copies queued for
+the CPU are dropped at the queue heads as for an Ethernet egress, and frames
+already complete in the CPU egress FIFO are still delivered on ``m_axis``. So
+every copy to the CPU is delivered or counted once, in ``CNT_DROP_ADMISSION``,
+``CNT_DROP_CPU_LIMIT`` or ``CNT_DROP_DISABLED`` of its ingress or in
+``CNT_DROP_STOPPED`` of the CPU port.
 
 No interface accepts a transfer while the logic behind it is in reset.
 
