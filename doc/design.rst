@@ -1566,6 +1566,35 @@ for every port in one cycle. Each unit picks up the committed set at its next
 frame boundary, the receive side at SOF and the egress side when a frame
 departs. Enable and soft reset are not shadowed and act at once.
 
+A table command takes its arguments when ``TBL_CMD`` is written, so software may
+write the argument registers again while the command runs. When it completes
+we load only the registers that hold what it returns, as below, and every
+other argument register keeps taking software writes, also in the completion
+cycle. A write that lands in that cycle on a register the command returns is
+overwritten by the result, so the register reads as the result once
+``TBL_STATUS`` shows done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command and status
+     - registers loaded from the result
+   * - insert, ``TBL_OK`` or ``TBL_EXISTS``
+     - ``TBL_INDEX``
+   * - lookup, ``TBL_OK``
+     - ``TBL_INDEX`` and the entry
+   * - read by index, ``TBL_OK``
+     - the entry
+   * - VLAN read, ``TBL_OK``
+     - ``TBL_MAP_LO``, ``TBL_MAP_HI``, ``TBL_UNTAG_LO``, ``TBL_UNTAG_HI``
+   * - any other command or status
+     - none
+
+A unicast entry loads ``TBL_VID``, ``TBL_KEY_LO``, ``TBL_KEY_HI`` and
+``TBL_PORT``, and a multicast entry loads ``TBL_VID``, ``TBL_KEY_LO`` (the
+group) and the map. The static and hit bits of an entry go to ``TBL_STATUS``
+only.
+
 Counters are 64 bits, exact and read atomically. Each event is first added to a
 narrow accumulator per port and counter (12 bits for frame counts, 26 for byte
 counts). A scan walks all 33 x 23 accumulators, one a cycle, and adds each into

@@ -1,8 +1,8 @@
 // Global, time-base and table-command registers. Writes land in one cycle, and
 // the time-base and table commands leave as one-cycle pulses with their
 // arguments held in the registers behind them. A table response is written back
-// into the argument registers, so software reads the entry it asked for from
-// the same addresses it wrote.
+// into the argument registers that hold what the command returns, so software
+// reads the entry it asked for from the same addresses it wrote.
 module tg_reg_file
   import tg_pkg::*;
 (
@@ -342,6 +342,41 @@ module tg_reg_file
     end
   end
 
+  // Table command write-back
+  logic tbl_complete;
+  logic tbl_result_ok;
+  logic tbl_entry_back;
+  logic tbl_unicast_back;
+  logic tbl_multicast_back;
+  logic vid_from_rsp;
+  logic key_lo_from_rsp;
+  logic key_hi_from_rsp;
+  logic map_from_rsp;
+  logic untag_from_rsp;
+  logic port_from_rsp;
+  logic index_from_rsp;
+
+  // Only the fields a command returns take its result. Every other argument
+  // register keeps taking software writes, also in the completion cycle.
+  always_comb begin
+    tbl_complete = lookup_ctrl_rsp.done && tbl_in_flight_q;
+    tbl_result_ok = lookup_ctrl_rsp.status == TBL_OK;
+    tbl_entry_back = tbl_complete && tbl_result_ok &&
+        ((tbl_cmd_q.op == TBL_OP_LOOKUP) || (tbl_cmd_q.op == TBL_OP_READ_INDEX));
+    tbl_unicast_back = tbl_entry_back && (tbl_cmd_q.table_sel == TBL_UC);
+    tbl_multicast_back = tbl_entry_back && (tbl_cmd_q.table_sel == TBL_MC);
+    untag_from_rsp = tbl_complete && tbl_result_ok && (tbl_cmd_q.op == TBL_OP_VLAN_READ) &&
+        (tbl_cmd_q.table_sel == TBL_VLAN);
+    vid_from_rsp = tbl_unicast_back || tbl_multicast_back;
+    key_lo_from_rsp = tbl_unicast_back || tbl_multicast_back;
+    key_hi_from_rsp = tbl_unicast_back;
+    port_from_rsp = tbl_unicast_back;
+    map_from_rsp = tbl_multicast_back || untag_from_rsp;
+    index_from_rsp = tbl_complete && (((tbl_cmd_q.op == TBL_OP_INSERT) &&
+        (tbl_result_ok || (lookup_ctrl_rsp.status == TBL_EXISTS))) ||
+        ((tbl_cmd_q.op == TBL_OP_LOOKUP) && tbl_result_ok));
+  end
+
   // Table command arguments
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,48 +389,56 @@ module tg_reg_file
       tbl_untag_hi_q <= 1'b0;
       tbl_port_q <= '0;
       tbl_index_q <= '0;
-    end else if (lookup_ctrl_rsp.done && tbl_in_flight_q) begin
-      if (lookup_ctrl_rsp.valid_entry) begin
-        tbl_vid_q <= lookup_ctrl_rsp.vid;
-        tbl_key_lo_q <= lookup_ctrl_rsp.key[31:0];
-        tbl_key_hi_q <= lookup_ctrl_rsp.key[47:32];
-        {tbl_map_hi_q, tbl_map_lo_q} <= 33'(lookup_ctrl_rsp.map);
-        {tbl_untag_hi_q, tbl_untag_lo_q} <= 33'(lookup_ctrl_rsp.untag_map);
-        tbl_port_q <= 6'(lookup_ctrl_rsp.port);
-      end else if ((tbl_cmd_q.op == TBL_OP_VLAN_READ) && (lookup_ctrl_rsp.status == TBL_OK)) begin
-        // A VLAN without members is no valid entry, but its maps still read back
-        {tbl_map_hi_q, tbl_map_lo_q} <= 33'(lookup_ctrl_rsp.map);
-        {tbl_untag_hi_q, tbl_untag_lo_q} <= 33'(lookup_ctrl_rsp.untag_map);
-      end
-      if ((lookup_ctrl_rsp.status == TBL_OK) || (lookup_ctrl_rsp.status == TBL_EXISTS)) begin
-        tbl_index_q <= lookup_ctrl_rsp.index;
-      end
     end else begin
-      if (wr_tbl_vid) begin
+      if (vid_from_rsp) begin
+        tbl_vid_q <= lookup_ctrl_rsp.vid;
+      end else if (wr_tbl_vid) begin
         tbl_vid_q <= 12'(merge_strobe({20'd0, tbl_vid_q}, reg_write_data, reg_write_strb));
       end
-      if (wr_tbl_key_lo) begin
+
+      if (key_lo_from_rsp) begin
+        tbl_key_lo_q <= lookup_ctrl_rsp.key[31:0];
+      end else if (wr_tbl_key_lo) begin
         tbl_key_lo_q <= merge_strobe(tbl_key_lo_q, reg_write_data, reg_write_strb);
       end
-      if (wr_tbl_key_hi) begin
+
+      if (key_hi_from_rsp) begin
+        tbl_key_hi_q <= lookup_ctrl_rsp.key[47:32];
+      end else if (wr_tbl_key_hi) begin
         tbl_key_hi_q <= 16'(merge_strobe({16'd0, tbl_key_hi_q}, reg_write_data, reg_write_strb));
       end
-      if (wr_tbl_map_lo) begin
-        tbl_map_lo_q <= merge_strobe(tbl_map_lo_q, reg_write_data, reg_write_strb);
+
+      if (map_from_rsp) begin
+        {tbl_map_hi_q, tbl_map_lo_q} <= 33'(lookup_ctrl_rsp.map);
+      end else begin
+        if (wr_tbl_map_lo) begin
+          tbl_map_lo_q <= merge_strobe(tbl_map_lo_q, reg_write_data, reg_write_strb);
+        end
+        if (wr_tbl_map_hi && reg_write_strb[0]) begin
+          tbl_map_hi_q <= reg_write_data[0];
+        end
       end
-      if (wr_tbl_map_hi && reg_write_strb[0]) begin
-        tbl_map_hi_q <= reg_write_data[0];
+
+      if (untag_from_rsp) begin
+        {tbl_untag_hi_q, tbl_untag_lo_q} <= 33'(lookup_ctrl_rsp.untag_map);
+      end else begin
+        if (wr_tbl_untag_lo) begin
+          tbl_untag_lo_q <= merge_strobe(tbl_untag_lo_q, reg_write_data, reg_write_strb);
+        end
+        if (wr_tbl_untag_hi && reg_write_strb[0]) begin
+          tbl_untag_hi_q <= reg_write_data[0];
+        end
       end
-      if (wr_tbl_untag_lo) begin
-        tbl_untag_lo_q <= merge_strobe(tbl_untag_lo_q, reg_write_data, reg_write_strb);
-      end
-      if (wr_tbl_untag_hi && reg_write_strb[0]) begin
-        tbl_untag_hi_q <= reg_write_data[0];
-      end
-      if (wr_tbl_port && reg_write_strb[0]) begin
+
+      if (port_from_rsp) begin
+        tbl_port_q <= 6'(lookup_ctrl_rsp.port);
+      end else if (wr_tbl_port && reg_write_strb[0]) begin
         tbl_port_q <= reg_write_data[5:0];
       end
-      if (wr_tbl_index) begin
+
+      if (index_from_rsp) begin
+        tbl_index_q <= lookup_ctrl_rsp.index;
+      end else if (wr_tbl_index) begin
         tbl_index_q <=
             TBL_INDEX_W'(merge_strobe({18'd0, tbl_index_q}, reg_write_data, reg_write_strb));
       end
@@ -429,7 +472,7 @@ module tg_reg_file
         tbl_cmd_q.index <= tbl_index_q;
         tbl_in_flight_q <= 1'b1;
         tbl_done_q <= 1'b0;
-      end else if (lookup_ctrl_rsp.done && tbl_in_flight_q) begin
+      end else if (tbl_complete) begin
         tbl_in_flight_q <= 1'b0;
         tbl_done_q <= 1'b1;
         tbl_status_q <= lookup_ctrl_rsp.status;

@@ -494,6 +494,137 @@ module tb_ctrl;
     end
   end
 
+  // Table argument registers, TBL_VID to TBL_INDEX
+  localparam int unsigned TBL_ARGS = 9;
+  localparam int ARG_VID = 0;
+  localparam int ARG_KEY_LO = 1;
+  localparam int ARG_KEY_HI = 2;
+  localparam int ARG_MAP_LO = 3;
+  localparam int ARG_MAP_HI = 4;
+  localparam int ARG_UNTAG_LO = 5;
+  localparam int ARG_UNTAG_HI = 6;
+  localparam int ARG_PORT = 7;
+  localparam int ARG_INDEX = 8;
+  localparam logic [REG_ADDR_W-1:0] TBL_ARG_ADDR[TBL_ARGS] = '{
+      REG_TBL_VID,
+      REG_TBL_KEY_LO,
+      REG_TBL_KEY_HI,
+      REG_TBL_MAP_LO,
+      REG_TBL_MAP_HI,
+      REG_TBL_UNTAG_LO,
+      REG_TBL_UNTAG_HI,
+      REG_TBL_PORT,
+      REG_TBL_INDEX
+  };
+  localparam logic [31:0] TBL_ARG_MASK[TBL_ARGS] = '{
+      32'hFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF,
+      32'hFFFF_FFFF,
+      32'h1,
+      32'hFFFF_FFFF,
+      32'h1,
+      32'h3F,
+      32'h3FFF
+  };
+
+  logic [31:0] model_args[TBL_ARGS];
+
+  // Status a command can end with, by the interface's table of operations
+  function automatic tg_tbl_status_e draw_status(input logic [3:0] op, input logic [1:0] table_sel);
+    bit entry_table;
+    entry_table = (table_sel == TBL_UC) || (table_sel == TBL_MC);
+    if (rnd() % 8 == 0) return TBL_BAD_ARG;
+    unique case (op)
+      4'(TBL_OP_NOP): return TBL_OK;
+      4'(TBL_OP_INSERT): begin
+        if (!entry_table) return TBL_BAD_ARG;
+        unique case (rnd() % 3)
+          0: return TBL_OK;
+          1: return TBL_EXISTS;
+          default: return TBL_FULL;
+        endcase
+      end
+      4'(TBL_OP_DELETE), 4'(TBL_OP_LOOKUP): begin
+        if (!entry_table) return TBL_BAD_ARG;
+        return (rnd() % 2 == 0) ? TBL_OK : TBL_NOT_FOUND;
+      end
+      4'(TBL_OP_READ_INDEX): begin
+        if (!entry_table) return TBL_BAD_ARG;
+        return (rnd() % 2 == 0) ? TBL_OK : TBL_EMPTY;
+      end
+      4'(TBL_OP_VLAN_WRITE), 4'(TBL_OP_VLAN_READ): begin
+        return (table_sel == TBL_VLAN) ? TBL_OK : TBL_BAD_ARG;
+      end
+      4'(TBL_OP_FLUSH_DYNAMIC): return entry_table ? TBL_OK : TBL_BAD_ARG;
+      default: return TBL_BAD_ARG;
+    endcase
+  endfunction
+
+  // A response with its status drawn and every other field random, so that a field the
+  // command does not return would show if it were taken
+  function automatic tg_tbl_rsp_t draw_response(input logic [3:0] op, input logic [1:0] table_sel);
+    tg_tbl_rsp_t rsp;
+    rsp = '0;
+    rsp.done = 1'b1;
+    rsp.status = draw_status(op, table_sel);
+    rsp.valid_entry = 1'(rnd());
+    rsp.vid = 12'(rnd());
+    rsp.key = {16'(rnd()), rnd()};
+    rsp.map = NUM_XPORTS'({1'(rnd()), rnd()});
+    rsp.untag_map = NUM_XPORTS'({1'(rnd()), rnd()});
+    rsp.port = PORT_W'(rnd());
+    rsp.is_static = 1'(rnd());
+    rsp.hit = 1'(rnd());
+    rsp.index = 14'(rnd());
+    return rsp;
+  endfunction
+
+  // Registers that take the result: TBL_INDEX after an insert that ends OK or EXISTS and
+  // after a lookup that ends OK, the entry's fields after a lookup or a read that ends OK
+  function automatic void model_result(input logic [3:0] op, input logic [1:0] table_sel,
+                                       input tg_tbl_rsp_t rsp);
+    bit ok;
+    bit entry;
+    ok = rsp.status == TBL_OK;
+    entry = ok && (op == 4'(TBL_OP_LOOKUP) || op == 4'(TBL_OP_READ_INDEX));
+    if (entry && table_sel == TBL_UC) begin
+      model_args[ARG_VID] = 32'(rsp.vid);
+      model_args[ARG_KEY_LO] = rsp.key[31:0];
+      model_args[ARG_KEY_HI] = 32'(rsp.key[47:32]);
+      model_args[ARG_PORT] = 32'(rsp.port) & TBL_ARG_MASK[ARG_PORT];
+    end
+    if (entry && table_sel == TBL_MC) begin
+      model_args[ARG_VID] = 32'(rsp.vid);
+      model_args[ARG_KEY_LO] = rsp.key[31:0];
+      model_args[ARG_MAP_LO] = 32'(33'(rsp.map));
+      model_args[ARG_MAP_HI] = 32'(33'(rsp.map) >> 32);
+    end
+    if (ok && op == 4'(TBL_OP_VLAN_READ) && table_sel == TBL_VLAN) begin
+      model_args[ARG_MAP_LO]   = 32'(33'(rsp.map));
+      model_args[ARG_MAP_HI]   = 32'(33'(rsp.map) >> 32);
+      model_args[ARG_UNTAG_LO] = 32'(33'(rsp.untag_map));
+      model_args[ARG_UNTAG_HI] = 32'(33'(rsp.untag_map) >> 32);
+    end
+    if ((op == 4'(TBL_OP_INSERT) && (ok || rsp.status == TBL_EXISTS)) ||
+        (op == 4'(TBL_OP_LOOKUP) && ok)) begin
+      model_args[ARG_INDEX] = 32'(rsp.index);
+    end
+  endfunction
+
+  task automatic write_args();
+    for (int arg = 0; arg < TBL_ARGS; arg++) begin
+      model_args[arg] = rnd() & TBL_ARG_MASK[arg];
+      write_ok(TBL_ARG_ADDR[arg], model_args[arg]);
+    end
+  endtask
+
+  task automatic check_args(input string what);
+    for (int arg = 0; arg < TBL_ARGS; arg++) begin
+      read_expect(TBL_ARG_ADDR[arg], model_args[arg], $sformatf("%s, register %0d", what, arg));
+    end
+  endtask
+
   // Time-base pulse monitor
   int unsigned step_pulses;
   int unsigned adjust_pulses;
@@ -839,44 +970,28 @@ module tb_ctrl;
     logic [31:0] data;
     logic [ 1:0] resp;
     for (int round = 0; round < 200; round++) begin
-      logic [11:0] vid;
-      logic [47:0] key;
-      logic [32:0] map;
-      logic [32:0] untag;
-      logic [5:0] port;
-      logic [13:0] index;
       logic [3:0] op;
       logic [1:0] table_sel;
       logic is_static;
       int unsigned pulses_before;
       tg_tbl_rsp_t rsp;
-      vid = 12'(rnd());
-      key = {16'(rnd()), rnd()};
-      map = {1'(rnd()), rnd()};
-      untag = {1'(rnd()), rnd()};
-      port = 6'(rnd_range(0, NUM_XPORTS - 1));
-      index = 14'(rnd());
       op = 4'(rnd_range(1, 7));
       table_sel = 2'(rnd_range(0, 2));
       is_static = 1'(rnd());
-      write_ok(REG_TBL_VID, 32'(vid));
-      write_ok(REG_TBL_KEY_LO, key[31:0]);
-      write_ok(REG_TBL_KEY_HI, 32'(key[47:32]));
-      write_ok(REG_TBL_MAP_LO, map[31:0]);
-      write_ok(REG_TBL_MAP_HI, 32'(map[32]));
-      write_ok(REG_TBL_UNTAG_LO, untag[31:0]);
-      write_ok(REG_TBL_UNTAG_HI, 32'(untag[32]));
-      write_ok(REG_TBL_PORT, 32'(port));
-      write_ok(REG_TBL_INDEX, 32'(index));
+      write_args();
       pulses_before = cmd_pulses;
       write_ok(REG_TBL_CMD, {23'd0, is_static, 2'd0, table_sel, op});
       next_cycle();
       check(cmd_pulses == pulses_before + 1, "table command did not pulse once");
       check(
           seen_cmd.op == tg_tbl_op_e'(op) && seen_cmd.table_sel == tg_tbl_sel_e'(table_sel) &&
-            seen_cmd.is_static == is_static && seen_cmd.vid == vid && seen_cmd.key == key &&
-            seen_cmd.map == NUM_XPORTS'(map) && seen_cmd.untag_map == NUM_XPORTS'(untag) &&
-            32'(seen_cmd.port) == 32'(port) % (1 << PORT_W) && seen_cmd.index == index,
+            seen_cmd.is_static == is_static && 32'(seen_cmd.vid) == model_args[ARG_VID] &&
+            seen_cmd.key == {model_args[ARG_KEY_HI][15:0], model_args[ARG_KEY_LO]} &&
+            33'(seen_cmd.map) == 33'({model_args[ARG_MAP_HI][0], model_args[ARG_MAP_LO]}) &&
+            33'(seen_cmd.untag_map) ==
+              33'({model_args[ARG_UNTAG_HI][0], model_args[ARG_UNTAG_LO]}) &&
+            32'(seen_cmd.port) == model_args[ARG_PORT] % (1 << PORT_W) &&
+            32'(seen_cmd.index) == model_args[ARG_INDEX],
           "table command fields");
       reg_read(REG_TBL_STATUS, data, resp);
       check(data[0] == 1'b1 && data[1] == 1'b0, "table status while the command is in flight");
@@ -887,46 +1002,16 @@ module tb_ctrl;
       next_cycle();
       check(cmd_pulses == pulses_before + 1, "table command taken while busy");
       // Response
-      rsp = '0;
-      rsp.done = 1'b1;
-      rsp.status = tg_tbl_status_e'(rnd_range(0, 5));
-      rsp.valid_entry = 1'(rnd());
-      rsp.vid = 12'(rnd());
-      rsp.key = {16'(rnd()), rnd()};
-      rsp.map = NUM_XPORTS'({1'(rnd()), rnd()});
-      rsp.untag_map = NUM_XPORTS'({1'(rnd()), rnd()});
-      rsp.port = PORT_W'(rnd());
-      rsp.is_static = 1'(rnd());
-      rsp.hit = 1'(rnd());
-      rsp.index = 14'(rnd());
+      rsp = draw_response(op, table_sel);
       repeat (rnd_range(0, 20)) next_cycle();
       lookup_ctrl_rsp = rsp;
       next_cycle();
       lookup_ctrl_rsp = '0;
+      model_result(op, table_sel, rsp);
       reg_read(REG_TBL_STATUS, data, resp);
       check(data == {21'd0, rsp.is_static, rsp.hit, rsp.valid_entry, 3'd0, rsp.status, 1'b1, 1'b0},
             $sformatf("table status after the response: 0x%08h", data));
-      if (rsp.valid_entry) begin
-        read_expect(REG_TBL_VID, 32'(rsp.vid), "response VID");
-        read_expect(REG_TBL_KEY_LO, rsp.key[31:0], "response key low");
-        read_expect(REG_TBL_KEY_HI, 32'(rsp.key[47:32]), "response key high");
-        read_expect(REG_TBL_MAP_LO, 32'(rsp.map), "response map low");
-        read_expect(REG_TBL_MAP_HI, 32'(33'(rsp.map) >> 32), "response map high");
-        read_expect(REG_TBL_UNTAG_LO, 32'(rsp.untag_map), "response untag low");
-        read_expect(REG_TBL_PORT, 32'(rsp.port), "response port");
-      end else begin
-        read_expect(REG_TBL_VID, 32'(vid), "VID kept without an entry");
-        read_expect(REG_TBL_KEY_LO, key[31:0], "key kept without an entry");
-        if (op == 4'(TBL_OP_VLAN_READ) && rsp.status == TBL_OK) begin
-          read_expect(REG_TBL_MAP_LO, 32'(rsp.map), "maps of a VLAN without members");
-          read_expect(REG_TBL_UNTAG_LO, 32'(rsp.untag_map), "untag map of a VLAN without members");
-        end else begin
-          read_expect(REG_TBL_MAP_LO, map[31:0], "map kept without an entry");
-        end
-      end
-      read_expect(REG_TBL_INDEX,
-                  (rsp.status inside {TBL_OK, TBL_EXISTS}) ? 32'(rsp.index) : 32'(index),
-                  "response index");
+      check_args($sformatf("after op %0d on table %0d ending %0d", op, table_sel, rsp.status));
     end
     // Busy from the lookup side blocks a command
     begin
@@ -940,6 +1025,84 @@ module tb_ctrl;
       check(data[0], "table status not busy while the lookup side is busy");
       lookup_ctrl_busy = 1'b0;
     end
+  endtask
+
+  // An argument register written while a command runs, in the cycle it completes, or after
+  // it, for every operation, table and register. Only the registers that the command returns
+  // take its result, and every other one keeps the write.
+  task automatic test_table_busy_writes();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int unsigned same_cycle;
+    same_cycle = 0;
+    for (int timing = 0; timing < 3; timing++) begin
+      for (int arg = 0; arg < TBL_ARGS; arg++) begin
+        for (int table_sel = 0; table_sel < 3; table_sel++) begin
+          for (int op = 0; op < 8; op++) begin
+            tg_tbl_rsp_t rsp;
+            logic [31:0] value;
+            int unsigned pulses_before;
+            write_args();
+            pulses_before = cmd_pulses;
+            write_ok(REG_TBL_CMD, {26'd0, 2'(table_sel), 4'(op)});
+            next_cycle();
+            check(cmd_pulses == pulses_before + 1, "table command did not pulse once");
+            rsp   = draw_response(4'(op), 2'(table_sel));
+            value = rnd();
+            unique case (timing)
+              0: begin
+                write_ok(TBL_ARG_ADDR[arg], value);
+                model_args[arg] = value & TBL_ARG_MASK[arg];
+                repeat (rnd_range(0, 3)) next_cycle();
+                lookup_ctrl_rsp = rsp;
+                next_cycle();
+                lookup_ctrl_rsp = '0;
+                model_result(4'(op), 2'(table_sel), rsp);
+              end
+              1: begin
+                // The response is driven in the cycle that the write reaches the registers
+                fork
+                  reg_write(TBL_ARG_ADDR[arg], value, 4'hF, resp);
+                  begin
+                    while (!(dut.reg_write_valid && dut.reg_write_addr == TBL_ARG_ADDR[arg])) begin
+                      next_cycle();
+                    end
+                    lookup_ctrl_rsp = rsp;
+                    same_cycle++;
+                    next_cycle();
+                    lookup_ctrl_rsp = '0;
+                  end
+                join
+                check(resp == OKAY, "argument write in the completion cycle answered an error");
+                model_args[arg] = value & TBL_ARG_MASK[arg];
+                model_result(4'(op), 2'(table_sel), rsp);
+              end
+              default: begin
+                lookup_ctrl_rsp = rsp;
+                next_cycle();
+                lookup_ctrl_rsp = '0;
+                model_result(4'(op), 2'(table_sel), rsp);
+                write_ok(TBL_ARG_ADDR[arg], value);
+                model_args[arg] = value & TBL_ARG_MASK[arg];
+              end
+            endcase
+            reg_read(REG_TBL_STATUS, data, resp);
+            check(data[1:0] == 2'b10 && data[4:2] == rsp.status, $sformatf(
+                  "table status 0x%08h after op %0d on table %0d", data, op, table_sel));
+            check_args($sformatf(
+                       "op %0d on table %0d ending %0d, register %0d written at timing %0d",
+                       op,
+                       table_sel,
+                       rsp.status,
+                       arg,
+                       timing
+                       ));
+          end
+        end
+      end
+    end
+    check(same_cycle == 8 * 3 * TBL_ARGS, $sformatf(
+          "%0d writes met the completion cycle", same_cycle));
   endtask
 
   task automatic test_time_base();
@@ -1277,6 +1440,7 @@ module tb_ctrl;
     test_unmapped();
     test_shadow_commit();
     test_table_commands();
+    test_table_busy_writes();
     test_time_base();
     test_counters();
     test_reset_mid_traffic();
