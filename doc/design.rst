@@ -1662,6 +1662,14 @@ writing at the first data beat after the stop. Either drop sends one pulse to
 ``CNT_DROP_STOPPED`` of the CPU port, and the frame's later beats find no open
 frame and are neither written nor counted.
 
+The inject path drops the frame that a stop or soft reset of the CPU port
+cuts. A frame whose header waits for buffer room is dropped before anything
+of it reaches the buffer manager, and a frame that is sending data is ended
+there with an error beat. Either way ``INJECT_DROPS`` counts it once, and the
+rest of its beats are taken and discarded up to tlast once the port runs
+again. ``tready`` stays low while the port is stopped, so nothing is taken in
+the meantime.
+
 ``PORT_STATUS.busy`` is counted, not timed. Every buffer manager keeps, per
 egress, the number of copies in the VOQ and in the multicast queue that were
 queued before that egress last restarted. While the egress is stopped the

@@ -7,6 +7,8 @@ module tg_cpu_port_chk
     // Only the fields named in the rules below are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input tg_port_ctl_t ctl,
+    input logic s_axis_tlast,
+    input logic s_axis_tvalid,
     input logic s_axis_tready,
     input logic [DATA_W-1:0] m_axis_tdata,
     input logic [LANES-1:0] m_axis_tkeep,
@@ -18,7 +20,8 @@ module tg_cpu_port_chk
     input logic init_done,
     input tg_event_t lookup_cpu_event,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic cpu_lookup_event_ready
+    input logic cpu_lookup_event_ready,
+    input logic inject_drop
 );
 
   // No transfer while held
@@ -88,6 +91,57 @@ module tg_cpu_port_chk
       cpu_ibm_beat.nbytes <= 16 && (cpu_ibm_beat.eop || cpu_ibm_beat.nbytes == 16))
   else $error("inject beat byte count");
 
+  // Stop while a header waits for room
+  logic port_open;
+  logic stream_take;
+  logic stream_header;
+  logic stream_in_packet_q;
+  logic header_wait_q;
+  logic header_cut_q;
+
+  assign port_open = init_done && ctl.enable && !ctl.soft_reset;
+  assign stream_take = s_axis_tvalid && s_axis_tready;
+  assign stream_header = stream_take && !stream_in_packet_q && !s_axis_tlast;
+
+  // A bad header is dropped in the cycle after it is taken, so that drop ends the wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_in_packet_q <= 1'b0;
+      header_wait_q <= 1'b0;
+      header_cut_q <= 1'b0;
+    end else begin
+      if (stream_take) begin
+        stream_in_packet_q <= !s_axis_tlast;
+      end
+      if (stream_header) begin
+        header_wait_q <= 1'b1;
+      end else if (stream_take || inject_drop) begin
+        header_wait_q <= 1'b0;
+      end
+      if (stream_header) begin
+        header_cut_q <= 1'b0;
+      end else if (header_wait_q && !port_open && !inject_drop) begin
+        header_cut_q <= 1'b1;
+      end
+    end
+  end
+
+  // The header beat leaves three cycles after admission
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpu_ibm_beat_valid && cpu_ibm_beat.hdr |-> $past(
+      port_open && !header_cut_q, 3
+  ))
+  else $error("inject frame admitted after a stop cut it");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_wait_q && !header_cut_q && !port_open && !inject_drop |=> inject_drop)
+  else $error("inject frame cut by a stop and not counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) header_cut_q && $past(
+      header_cut_q
+  ) |-> !inject_drop)
+  else $error("inject frame cut by a stop counted twice");
+
   // Every offered event taken
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_cpu_event.valid |-> cpu_lookup_event_ready)
@@ -99,6 +153,8 @@ bind tg_cpu_port tg_cpu_port_chk u_cpu_port_chk (
     .clk(clk),
     .rst_n(rst_n),
     .ctl(ctl),
+    .s_axis_tlast(s_axis_tlast),
+    .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
     .m_axis_tdata(m_axis_tdata),
     .m_axis_tkeep(m_axis_tkeep),
@@ -109,5 +165,6 @@ bind tg_cpu_port tg_cpu_port_chk u_cpu_port_chk (
     .cpu_ibm_beat(cpu_ibm_beat),
     .init_done(init_done),
     .lookup_cpu_event(lookup_cpu_event),
-    .cpu_lookup_event_ready(cpu_lookup_event_ready)
+    .cpu_lookup_event_ready(cpu_lookup_event_ready),
+    .inject_drop(inject_drop)
 );

@@ -163,7 +163,11 @@ module tg_cpu_inject
           end
         end
         ST_ADMIT: begin
-          if (admit) begin
+          // A stop drops the frame waiting for room, as one cut in its data does
+          if (!port_open) begin
+            inject_drop <= 1'b1;
+            state_q <= ST_DISCARD;
+          end else if (admit) begin
             frame_open_q <= 1'b1;
             first_data_q <= 1'b1;
             state_q <= ST_DATA;

@@ -801,6 +801,60 @@ module tb_cpu_port;
     check(stop_discards == discards_before + 1, "frame in soft reset not counted once");
   endtask
 
+  // A stop or soft reset while a header waits for pages drops that frame and counts it once.
+  // Its beats are taken and discarded up to tlast once the port runs again, even with the
+  // pages free by then, and the next frame goes through whole.
+  task automatic test_stop_while_waiting();
+    for (int round = 0; round < 8; round++) begin
+      int unsigned len;
+      int unsigned frames_before;
+      int unsigned drops_before;
+      int unsigned queued_before;
+      int unsigned wait_cycles;
+      bit moved;
+      drain_all();
+      len = rnd_range(700, 1500);
+      frames_before = inject_frames_out;
+      drops_before = inject_drops_seen;
+      queued_before = inject_expected.size();
+      ibm_cpu_free_pages = PAGE_CNT_W'(pages_for(len) - 1);
+      fork
+        inject_frame(KIND_GOOD, len, 33'h0_0000_0006, rnd());
+        begin
+          while (inject_expected.size() == queued_before) next_cycle();
+          void'(inject_expected.pop_back());
+          moved = 1'b0;
+          wait_cycles = rnd_range(10, 70);
+          repeat (wait_cycles) begin
+            #1;
+            if (s_axis_tready || cpu_ibm_beat_valid) moved = 1'b1;
+            next_cycle();
+          end
+          check(!moved, "inject went ahead while its header waited for pages");
+          if (round % 2 == 0) ctl.enable = 1'b0;
+          else ctl.soft_reset = 1'b1;
+          // Pages come free while the port is stopped or as it restarts
+          repeat ((round % 4 < 2) ? 1 : 40) next_cycle();
+          ibm_cpu_free_pages = PAGE_CNT_W'(PAGES);
+          repeat ((round % 4 < 2) ? 39 : 1) next_cycle();
+          ctl = '{enable: 1'b1, soft_reset: 1'b0};
+        end
+      join
+      repeat (20) next_cycle();
+      check(inject_frames_out == frames_before, $sformatf(
+            "round %0d: frame cut while waiting for pages was sent", round));
+      check(inject_drops_seen == drops_before + 1, $sformatf(
+            "round %0d: frame cut while waiting for pages counted %0d times",
+            round,
+            inject_drops_seen - drops_before
+            ));
+      inject_frame(KIND_GOOD, rnd_range(60, 400), 33'h0_0000_0004, rnd());
+      repeat (20) next_cycle();
+      check(inject_frames_out == frames_before + 1 && inject_drops_seen == drops_before + 1,
+            $sformatf("round %0d: frame after the cut one", round));
+    end
+  endtask
+
   // Events offered while the port is disabled or in soft reset are dropped,
   // and those queued before the stop are still delivered
   task automatic test_stopped_events();
@@ -951,6 +1005,7 @@ module tb_cpu_port;
     test_pages_short();
     test_stall();
     test_soft_reset();
+    test_stop_while_waiting();
     test_stopped_events();
     test_reset_mid_traffic();
 
