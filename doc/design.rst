@@ -1566,6 +1566,35 @@ for every port in one cycle. Each unit picks up the committed set at its next
 frame boundary, the receive side at SOF and the egress side when a frame
 departs. Enable and soft reset are not shadowed and act at once.
 
+A table command takes its arguments when ``TBL_CMD`` is written, so software may
+write the argument registers again while the command runs. When it completes
+we load only the registers that hold what it returns, as below, and every
+other argument register keeps taking software writes, also in the completion
+cycle. A write that lands in that cycle on a register the command returns is
+overwritten by the result, so the register reads as the result once
+``TBL_STATUS`` shows done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command and status
+     - registers loaded from the result
+   * - insert, ``TBL_OK`` or ``TBL_EXISTS``
+     - ``TBL_INDEX``
+   * - lookup, ``TBL_OK``
+     - ``TBL_INDEX`` and the entry
+   * - read by index, ``TBL_OK``
+     - the entry
+   * - VLAN read, ``TBL_OK``
+     - ``TBL_MAP_LO``, ``TBL_MAP_HI``, ``TBL_UNTAG_LO``, ``TBL_UNTAG_HI``
+   * - any other command or status
+     - none
+
+A unicast entry loads ``TBL_VID``, ``TBL_KEY_LO``, ``TBL_KEY_HI`` and
+``TBL_PORT``, and a multicast entry loads ``TBL_VID``, ``TBL_KEY_LO`` (the
+group) and the map. The static and hit bits of an entry go to ``TBL_STATUS``
+only.
+
 Counters are 64 bits, exact and read atomically. Each event is first added to a
 narrow accumulator per port and counter (12 bits for frame counts, 26 for byte
 counts). A scan walks all 33 x 23 accumulators, one a cycle, and adds each into
@@ -1632,6 +1661,14 @@ beat that arrives while the port is stopped, and rolls back the frame it was
 writing at the first data beat after the stop. Either drop sends one pulse to
 ``CNT_DROP_STOPPED`` of the CPU port, and the frame's later beats find no open
 frame and are neither written nor counted.
+
+The inject path drops the frame that a stop or soft reset of the CPU port
+cuts. A frame whose header waits for buffer room is dropped before anything
+of it reaches the buffer manager, and a frame that is sending data is ended
+there with an error beat. Either way ``INJECT_DROPS`` counts it once, and the
+rest of its beats are taken and discarded up to tlast once the port runs
+again. ``tready`` stays low while the port is stopped, so nothing is taken in
+the meantime.
 
 ``PORT_STATUS.busy`` is counted, not timed. Every buffer manager keeps, per
 egress, the number of copies in the VOQ and in the multicast queue that were
