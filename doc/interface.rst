@@ -1750,9 +1750,31 @@ A read of ``TBL_STATUS`` issued after the write response of ``TBL_CMD``
 shows the new command: busy, or done with its own status, never the done and
 status of the command before. An argument register that software
 writes while a command is busy takes the write at once, and the registers that
-the command writes back (``TBL_INDEX``, and for a lookup or a read the entry's
-fields) then take the command's result when it completes, so they always
-read as the result once ``TBL_STATUS`` shows done.
+the command writes back then take the command's result when it completes, so
+they always read as the result once ``TBL_STATUS`` shows done. A write in the
+completion cycle itself is taken by every register but those the command
+writes back. The commands write back these registers and no others:
+
+.. list-table::
+   :header-rows: 1
+
+   * - command and status
+     - registers written back
+   * - insert, ``TBL_OK`` or ``TBL_EXISTS``
+     - ``TBL_INDEX``
+   * - lookup, ``TBL_OK``
+     - ``TBL_INDEX`` and the entry
+   * - read by index, ``TBL_OK``
+     - the entry
+   * - VLAN read, ``TBL_OK``
+     - the member and untag maps
+   * - every other command and status
+     - none
+
+A unicast entry is written back into ``TBL_VID``, ``TBL_KEY_LO``,
+``TBL_KEY_HI`` and ``TBL_PORT``, and a multicast entry into ``TBL_VID``,
+``TBL_KEY_LO`` (the group) and the member map. The entry's valid, hit and
+static flags are read in ``TBL_STATUS`` only.
 
 .. list-table::
    :header-rows: 1
@@ -1949,7 +1971,8 @@ those copies leaves its queue, whichever is later. A transfer that was already
 granted when the port stopped does not hold busy.
 
 For the CPU port, a stop also holds ``s_axis_tready`` low. A packet that was
-being injected is dropped and counted in ``INJECT_DROPS``, and once the port
+being injected, whether its header waits for buffer room or its data flows, is
+dropped and counted in ``INJECT_DROPS``, and once the port
 runs again its remaining beats are taken and discarded up to ``tlast``. An
 injected frame's copies are queued when the buffer takes its header with room
 for it. A packet cut by a stop counts once in ``INJECT_DROPS``, and each copy
