@@ -36,6 +36,7 @@ class Expected:
         rx_phase = {int(port): pcs["rx_phase"] for port, pcs in scenario["pcs"].items()}
         self.switch = Switch(self.num_ports, tx_phase, rx_phase)
         self.switch.defer_receive_commit = True
+        self.switch.defer_writeback = True
         self.switch.unsure_early_launch = bool(scenario.get("notes", {}).get("unsure_early_launch"))
         if scenario.get("notes", {}).get("speed_rule"):
             self.switch.receive_rise = speed.ReceiveRise()
@@ -283,15 +284,28 @@ class Expected:
             events.append((accept, 3, "inject", (ident, accept)))
         events.sort(key=lambda event: (event[0], event[1]))
         self.events = events
+        self.status_seen = self.status_observations(log)
+        self.log_writes = log.writes
+        # Write-backs of table commands waiting for their completion, as (cycle, values, open,
+        # cycle from which TBL_STATUS showed done), and the argument registers whose value the
+        # model cannot tell, or cannot tell until the command is seen done
+        self.writebacks = []
+        self.unsure = set()
+        self.settling = []
 
-        for cycle, _, kind, payload in events:
+        for cycle, order, kind, payload in events:
+            self.complete_commands(cycle, order)
             self.switch.now = cycle
             if kind == "reset":
+                self.writebacks = []
+                self.unsure = set()
+                self.settling = []
                 self.switch.reset()
             elif kind == "receive_commit":
                 self.switch.commit_receive()
             elif kind == "write":
                 before = self.tables() if payload[0] == reg.TBL_CMD else None
+                self.switch.index_known = reg.TBL_INDEX not in self.unsure
                 try:
                     self.switch.write(*payload, cycle)
                 except Ambiguous as reason:
@@ -300,6 +314,9 @@ class Expected:
                 if payload[0] == reg.TBL_CMD:
                     self.table_results.append((cycle, self.switch.table_result,
                                                self.switch.table_entry))
+                    self.schedule_writeback(cycle)
+                elif payload[0] in reg.STAGING:
+                    self.argument_written(payload[0], cycle)
                 if before is not None:
                     self.command_done(cycle, before)
             elif kind == "read":
@@ -314,12 +331,17 @@ class Expected:
                                              reg.RESP_OKAY))
                 elif check:
                     value, mask, expected_response = self.switch.expected_read(address)
+                    if address in self.unsure or any(
+                            address in registers and cycle < shown
+                            for registers, shown in self.settling):
+                        mask = 0
                     self.read_checks.append((issue, address, data, response, value, mask,
                                              expected_response))
             elif kind == "frame":
                 self.frame(log, *payload)
             elif kind == "inject":
                 self.inject(log, *payload)
+        self.complete_commands(10**15, 0)
         self.copies.sort(key=lambda copy: copy.sof_cycle)
         self.frame_ends = log.rx_end
         self.hold_raised()
@@ -327,6 +349,73 @@ class Expected:
         if self.table_exact:
             self.unfix_after_either()
         self.finish_events(log)
+
+    @staticmethod
+    def status_observations(log):
+        """(cycle, busy) of every read of TBL_STATUS, each attempt of a poll on its own. A poll
+        attempt that did not match found the command still busy."""
+        seen = []
+        for index, (issue, done, address, data, _) in enumerate(log.reads):
+            if address == reg.TBL_STATUS:
+                seen.append((issue, bool(data & 1)))
+        taken = sorted(cycle for cycle, address in log.taken if address == reg.TBL_STATUS)
+        for issue, done, address, data, _, matched in log.polls:
+            if address != reg.TBL_STATUS:
+                continue
+            attempts = taken[bisect.bisect_left(taken, issue):bisect.bisect_right(taken, done)]
+            for cycle in attempts[:-1]:
+                seen.append((cycle, True))
+            if attempts:
+                seen.append((attempts[-1], bool(data & 1) or not matched))
+        return sorted(seen)
+
+    def schedule_writeback(self, cycle):
+        """A command writes back its result when it completes, which lies after the last read
+        of TBL_STATUS that found it busy and no later than the first that found it done. A
+        command never seen on TBL_STATUS writes back at once."""
+        values = dict(self.switch.table_writeback)
+        left_open = dict(self.switch.table_open)
+        following = min((done for _, done, address, *_ in self.log_writes
+                         if address == reg.TBL_CMD and done > cycle), default=10**15)
+        later = [item for item in self.status_seen if cycle < item[0] < following]
+        done_at = next((seen for seen, busy in later if not busy), None)
+        busy_until = max((seen for seen, busy in later
+                          if busy and (done_at is None or seen < done_at)), default=cycle)
+        if not later:
+            done_at = cycle
+        elif done_at is None:
+            done_at = 10**15
+        self.writebacks.append((busy_until, values, left_open, done_at, cycle))
+        self.writebacks.sort(key=lambda item: item[0])
+
+    def complete_commands(self, cycle, order):
+        """Apply the write-backs of commands that completed before an event. Reads in the
+        cycle of the last busy read of TBL_STATUS come first."""
+        while self.writebacks and (self.writebacks[0][0], 2.5) < (cycle, order):
+            busy_until, values, left_open, done_at, issued = self.writebacks.pop(0)
+            for address, value in values.items():
+                if value is None:
+                    self.unsure.add(address)
+                else:
+                    self.switch.staging[address] = value & reg.STAGING_MASK[address]
+                    self.unsure.discard(address)
+            for address, value in left_open.items():
+                if value is None or value != self.switch.staging[address]:
+                    self.unsure.add(address)
+            registers = set(values) | set(left_open)
+            if done_at > busy_until:
+                self.settling.append((registers, done_at))
+            self.settling = [item for item in self.settling if item[1] > busy_until]
+
+    def argument_written(self, address, cycle):
+        """A write while the command's completion is unseen may come before or after its
+        write-back; one after it leaves the register known again."""
+        self.settling = [item for item in self.settling if item[1] > cycle]
+        if any(address in registers for registers, _ in self.settling):
+            self.unsure.add(address)
+        elif not any(address in set(values) | set(left_open) and issued < cycle
+                     for _, values, left_open, _, issued in self.writebacks):
+            self.unsure.discard(address)
 
     @staticmethod
     def reported_outcomes(log):

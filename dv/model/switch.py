@@ -25,6 +25,8 @@ PREFILL_CAP = 448
 # After the receive side of a port rises from 10G to 25G, its frames take no fast path
 # for this many cycles from the first frame's /S/
 RISE_NO_FAST = 4096
+# Entry places of the hashed tables: two ways of four-entry buckets and an eight-entry stash
+TABLE_PLACES = {reg.TBL_UC: 2 * 1280 * 4 + 8, reg.TBL_MC: 2 * 640 * 4 + 8}
 
 
 def pages(length):
@@ -167,6 +169,11 @@ class Switch:
         # Where the model's schedule cannot tell whether an egress was idle, a copy that only
         # the 10G early decision names may have been launched and stomped, or never sent
         self.unsure_early_launch = False
+        # A replay that knows when each command completed applies its write-back itself
+        self.defer_writeback = False
+        # False while TBL_INDEX holds an index written back by a command, which the model does
+        # not know
+        self.index_known = True
         # Event messages to the CPU, kept across block resets
         self.events = []
         self.reset()
@@ -209,6 +216,8 @@ class Switch:
         self.receive_rise = type(rise)() if rise is not None else None
         self.table_result = None
         self.table_entry = None
+        self.table_writeback = {}
+        self.table_open = {}
 
     @property
     def unicast(self):
@@ -277,8 +286,7 @@ class Switch:
             return reg.VERSION_ID, 0xFFFFFFFF, reg.RESP_OKAY
         if address in reg.GLOBAL_MASK:
             return self.globals[address], reg.GLOBAL_MASK[address], reg.RESP_OKAY
-        if address in (reg.TBL_VID, reg.TBL_KEY_LO, reg.TBL_KEY_HI, reg.TBL_MAP_LO,
-                       reg.TBL_MAP_HI, reg.TBL_UNTAG_LO, reg.TBL_UNTAG_HI, reg.TBL_PORT):
+        if address in reg.STAGING:
             return self.staging[address], reg.STAGING_MASK[address], reg.RESP_OKAY
         if reg.PORT_BASE <= address < reg.CNT_BASE:
             port, offset = divmod(address - reg.PORT_BASE, reg.PORT_STRIDE)
@@ -290,6 +298,56 @@ class Switch:
         # Status the command must end with, where the model can tell
         self.table_result = None
         self.table_entry = None
+        # Argument registers that the command writes back when it completes, with the value
+        # (None where the model cannot tell it, such as an entry's index), and those whose
+        # write-back the interface leaves open, with the value they would take
+        self.table_writeback = {}
+        self.table_open = {}
+        self.writeback_rule(op, table)
+        self.table_execute(op, table, static)
+        if not self.defer_writeback:
+            self.apply_writeback()
+
+    def apply_writeback(self):
+        for address, value in self.table_writeback.items():
+            if value is not None:
+                self.staging[address] = value & reg.STAGING_MASK[address]
+
+    def writeback_rule(self, op, table):
+        """Registers written back by a command, before the model fills in their values.
+
+        An insert that finds a place writes back TBL_INDEX, a lookup that finds its entry
+        TBL_INDEX and the entry's value, a VLAN read the member and untag maps and a read by
+        index the whole entry. Whether a lookup or a read also writes back the key and VID it
+        already holds, whether a lookup that ends TBL_NOT_FOUND writes back anything and
+        whether a delete writes back the index it found are left open. The other commands
+        write back nothing.
+        """
+        entry = {reg.TBL_UC: (reg.TBL_PORT,), reg.TBL_MC: (reg.TBL_MAP_LO, reg.TBL_MAP_HI)}
+        keys = {address: self.staging[address]
+                for address in (reg.TBL_VID, reg.TBL_KEY_LO, reg.TBL_KEY_HI)}
+        if table not in entry:
+            if table == reg.TBL_VLAN and op == reg.TBL_OP_VLAN_READ:
+                self.table_open[reg.TBL_VID] = self.staging[reg.TBL_VID]
+                for address in (reg.TBL_MAP_LO, reg.TBL_MAP_HI, reg.TBL_UNTAG_LO,
+                                reg.TBL_UNTAG_HI):
+                    self.table_writeback[address] = None
+            return
+        if op == reg.TBL_OP_INSERT:
+            self.table_writeback[reg.TBL_INDEX] = None
+        elif op == reg.TBL_OP_LOOKUP:
+            self.table_writeback[reg.TBL_INDEX] = None
+            for address in entry[table]:
+                self.table_writeback[address] = None
+            self.table_open.update(keys)
+        elif op == reg.TBL_OP_READ_INDEX:
+            # The model does not place entries, so the entry read is the case's to judge
+            for address in list(keys) + list(entry[table]) + [reg.TBL_INDEX]:
+                self.table_open[address] = None
+        elif op == reg.TBL_OP_DELETE:
+            self.table_open[reg.TBL_INDEX] = None
+
+    def table_execute(self, op, table, static):
         vid = self.staging[reg.TBL_VID]
         key = self.staging[reg.TBL_KEY_LO] | (self.staging[reg.TBL_KEY_HI] << 32)
         port_map = self.staging[reg.TBL_MAP_LO] | (self.staging[reg.TBL_MAP_HI] << 32)
@@ -299,12 +357,28 @@ class Switch:
         if table == reg.TBL_UC and op == reg.TBL_OP_INSERT and (
                 group_mac or self.staging[reg.TBL_PORT] > self.num_ports):
             self.table_result = reg.TBL_BAD_ARG
+            self.table_writeback = {}
+            self.table_open = {}
             return
         if table == reg.TBL_MC and op in (reg.TBL_OP_INSERT, reg.TBL_OP_DELETE,
                                           reg.TBL_OP_LOOKUP) and (key & 0xFFFFFFFF) >> 28 != 0xE:
+            self.table_result = reg.TBL_BAD_ARG
+            self.table_writeback = {}
+            self.table_open = {}
             return
         vlan_op = op in (reg.TBL_OP_VLAN_WRITE, reg.TBL_OP_VLAN_READ)
-        if vlan_op != (table == reg.TBL_VLAN):
+        if op and vlan_op != (table == reg.TBL_VLAN):
+            self.table_result = reg.TBL_BAD_ARG
+            self.table_writeback = {}
+            self.table_open = {}
+            return
+
+        if op == reg.TBL_OP_READ_INDEX and not self.index_known:
+            return
+        if op == reg.TBL_OP_READ_INDEX and self.staging[reg.TBL_INDEX] >= TABLE_PLACES.get(table, 0):
+            self.table_result = reg.TBL_BAD_ARG
+            self.table_writeback = {}
+            self.table_open = {}
             return
 
         mac_key = (vid, key.to_bytes(6, "big"))
@@ -318,8 +392,7 @@ class Switch:
             else:
                 self.table_result = reg.TBL_OK
                 if op == reg.TBL_OP_LOOKUP:
-                    # The entry found is written back into the argument registers
-                    self.staging[reg.TBL_PORT] = found
+                    self.table_writeback[reg.TBL_PORT] = found
                     self.table_entry = self.learning.entries[mac_key].static
         if table == reg.TBL_MC and op in (reg.TBL_OP_INSERT, reg.TBL_OP_DELETE,
                                           reg.TBL_OP_LOOKUP):
@@ -328,6 +401,19 @@ class Switch:
                 self.table_result = reg.TBL_EXISTS if present else reg.TBL_OK
             else:
                 self.table_result = reg.TBL_OK if present else reg.TBL_NOT_FOUND
+            if op == reg.TBL_OP_LOOKUP and present:
+                group_map = self.multicast[(vid, key & 0xFFFFFFFF)]
+                self.table_writeback[reg.TBL_MAP_LO] = group_map & 0xFFFFFFFF
+                self.table_writeback[reg.TBL_MAP_HI] = group_map >> 32
+        if op == reg.TBL_OP_LOOKUP and self.table_result == reg.TBL_NOT_FOUND:
+            # What a lookup that finds nothing writes back is left open
+            self.table_open.update(dict.fromkeys(self.table_writeback))
+            self.table_writeback = {}
+        if op == reg.TBL_OP_VLAN_READ:
+            members, untag = self.vlans.get(vid, (0, 0))
+            self.table_writeback.update({
+                reg.TBL_MAP_LO: members & 0xFFFFFFFF, reg.TBL_MAP_HI: members >> 32,
+                reg.TBL_UNTAG_LO: untag & 0xFFFFFFFF, reg.TBL_UNTAG_HI: untag >> 32})
         if op == reg.TBL_OP_INSERT and table == reg.TBL_UC:
             self.learning.insert(mac_key, self.staging[reg.TBL_PORT], static, self.now)
         elif op == reg.TBL_OP_INSERT and table == reg.TBL_MC:

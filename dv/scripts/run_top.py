@@ -93,6 +93,8 @@ CASES += ("meet_random",)
 CASES += ("chaos_speed_stop",)
 # A 10G ingress stopped at every phase of its fast-path copy's words
 CASES += ("stop_ingress_cut_10g",)
+# Argument registers written while each kind of table command is busy
+CASES += ("table_writeback_busy",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
