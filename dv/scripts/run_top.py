@@ -95,6 +95,8 @@ CASES += ("chaos_speed_stop",)
 CASES += ("stop_ingress_cut_10g",)
 # Argument registers written while each kind of table command is busy
 CASES += ("table_writeback_busy",)
+# Stops of a port before the decision of a frame that its VLAN would drop
+CASES += ("rx_stop_vlan_count",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
