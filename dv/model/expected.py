@@ -48,6 +48,8 @@ class Expected:
         self.ambiguities = []
         # (cycle, status, static bit of the entry found) of each table command
         self.table_results = []
+        # Packets from the CPU that a stop of the CPU port surely cut
+        self.inject_cut = []
         self.releases = [release for _, release in log.resets]
         self.block_windows = [(start, release) for start, release in log.resets[1:]]
         self.port_windows = self.soft_reset_windows(log)
@@ -580,6 +582,15 @@ class Expected:
 
     def inject(self, log, ident, accept):
         record = self.injects[ident]
+        # A stop of the CPU port before the packet's last beat could have been taken drops the
+        # packet, which counts in INJECT_DROPS; the beats arrive at most one a cycle
+        beats = -(-len(record["beats"]) // 32)
+        cut = [start for port, start, _ in self.stopped
+               if port == self.num_ports and accept < start < accept + beats]
+        if cut:
+            self.inject_cut.append(ident)
+            self.results[ident] = {"copies": [], "inject_cut": True}
+            return
         result = self.switch.inject(record, accept)
         self.results[ident] = result
         for copy in result["copies"]:

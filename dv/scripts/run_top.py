@@ -97,6 +97,8 @@ CASES += ("stop_ingress_cut_10g",)
 CASES += ("table_writeback_busy",)
 # Stops of a port before the decision of a frame that its VLAN would drop
 CASES += ("rx_stop_vlan_count",)
+# Stops of the CPU port while an inject header waits for buffer room
+CASES += ("cpu_inject_stop_wait",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
