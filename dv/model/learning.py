@@ -153,3 +153,49 @@ class Learning:
                 entry = self.entries[key]
                 self.events.append(Event(EVENT_AGED, key[0], key[1], entry.port, entry.port,
                                          cycle, must=False))
+
+
+# Aging sweep: a tick every AGING_TICK x AGING_PERIOD cycles visits one slot, in slot order over
+# SWEEP_SLOTS slots. Ticks that fall due while the update engine runs a table command wait in a
+# queue of AGING_QUEUE; a tick that finds the queue full is lost, so the sweep is delayed but
+# never skips a slot.
+AGING_TICK = 16
+AGING_QUEUE = 15
+SWEEP_SLOTS = 4096
+BUCKET_PLACES = 2 * 1280 * 4
+STASH_SLOT = 2560
+
+
+def sweep_slot(index):
+    """Slot of the aging sweep that visits the unicast entry at an index."""
+    return index // 4 if index < BUCKET_PLACES else STASH_SLOT + index - BUCKET_PLACES
+
+
+def aging_visits(period_write, period, busy, last, start_slot=0):
+    """(cycle, slot) of every visit from a write of a nonzero AGING_PERIOD up to a cycle.
+
+    busy holds the (first, last) cycles in which the update engine runs a table command. The
+    first tick falls one interval after the write, and a queued visit is made in the first
+    free cycle of the engine, one a cycle.
+    """
+    interval = AGING_TICK * period
+    windows = sorted(busy)
+    visits = []
+    pending = []
+    slot = start_slot
+    tick = period_write + interval
+    cycle = period_write
+    position = 0
+    while cycle <= last:
+        if cycle == tick:
+            if len(pending) < AGING_QUEUE:
+                pending.append(slot)
+                slot = (slot + 1) % SWEEP_SLOTS
+            tick += interval
+        while position < len(windows) and windows[position][1] < cycle:
+            position += 1
+        engaged = position < len(windows) and windows[position][0] <= cycle
+        if pending and not engaged:
+            visits.append((cycle, pending.pop(0)))
+        cycle += 1
+    return visits

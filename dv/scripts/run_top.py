@@ -99,6 +99,8 @@ CASES += ("table_writeback_busy",)
 CASES += ("rx_stop_vlan_count",)
 # Stops of the CPU port while an inject header waits for buffer room
 CASES += ("cpu_inject_stop_wait",)
+# Aging ticks that fall due while a flush of the unicast table runs
+CASES += ("aging_sweep_busy",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
