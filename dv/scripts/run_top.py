@@ -101,6 +101,8 @@ CASES += ("rx_stop_vlan_count",)
 CASES += ("cpu_inject_stop_wait",)
 # Aging ticks that fall due while a flush of the unicast table runs
 CASES += ("aging_sweep_busy",)
+# PTP correction and speed committed at an egress while copies queue for it
+CASES += ("ptp_commit_queued",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
