@@ -2,9 +2,10 @@
 
 A register that the command does not write back keeps the value written while it ran, and one
 that it writes back reads as the command's result once TBL_STATUS shows done. Where the
-interface leaves the write-back open (the key and VID of a lookup or a VLAN read, anything
-after a lookup that ends TBL_NOT_FOUND, the index after a delete or a read by index) the case
-accepts the written value or the result.
+interface leaves the write-back open, the case accepts the written value or the result (the
+key and VID of a lookup or a VLAN read, the index after a read by index) or does not judge
+the register (those a lookup that ends TBL_NOT_FOUND would write back, the index after a
+delete, and an entry read from an empty place).
 """
 
 from common import configure, new_case
