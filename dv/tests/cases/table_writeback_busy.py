@@ -217,6 +217,14 @@ def check(tally, expected, log, matcher, scenario):
                         f"busy: TBL_INDEX reads {index:#x}, not an index of the table")
             if trial["name"] in ("uc-lookup", "mc-lookup"):
                 found_index = index
+        if (trial["name"] in ("uc-lookup", "mc-lookup", "vlan-read")
+                and address in (reg.TBL_VID, reg.TBL_KEY_LO, reg.TBL_KEY_HI)):
+            # The key and VID may be written back as the command took them, or keep the write
+            taken = {int(field): value for field, value in trial["values"].items()}[address]
+            tally.check("either", values[address] in (RACE_VALUE[address], taken),
+                        f"{trial['name']} with {name} written while busy: reads "
+                        f"{values[address]:#x}, written {RACE_VALUE[address]:#x}, taken "
+                        f"{taken:#x}")
         if trial["after_lookup"]:
             # The read by index returns the entry that the lookup before it found
             status = polls[trial["poll"]] if trial["poll"] < len(polls) else 0
