@@ -375,7 +375,8 @@ class Switch:
 
         if op == reg.TBL_OP_READ_INDEX and not self.index_known:
             return
-        if op == reg.TBL_OP_READ_INDEX and self.staging[reg.TBL_INDEX] >= TABLE_PLACES.get(table, 0):
+        places = TABLE_PLACES.get(table, 0)
+        if op == reg.TBL_OP_READ_INDEX and self.staging[reg.TBL_INDEX] >= places:
             self.table_result = reg.TBL_BAD_ARG
             self.table_writeback = {}
             self.table_open = {}

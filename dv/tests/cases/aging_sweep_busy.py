@@ -123,10 +123,11 @@ def check(tally, expected, log, matcher, scenario):
         if sure == maybe:
             judged += 1
             cleared += sure
+            between = [cycle for cycle in times if inserted < cycle < looked]
             tally.check("hit", hit == (0 if sure else 1),
                         f"probe {probe} at index {index_reads[probe]} (slot {slot}), inserted "
                         f"at {inserted} and looked up at {looked}: hit bit {hit}, but the "
-                        + (f"sweep visits slot {slot} at {[cycle for cycle in times if inserted < cycle < looked]}"
+                        + (f"sweep visits slot {slot} at {between}"
                            if sure else f"sweep does not visit slot {slot} in between")
                         + f" (slot {reached[-1] if reached else None} at the flush's end)")
     print(f"probes judged {judged} of {PROBES}, {cleared} of them visited between insert and "
