@@ -93,6 +93,16 @@ CASES += ("meet_random",)
 CASES += ("chaos_speed_stop",)
 # A 10G ingress stopped at every phase of its fast-path copy's words
 CASES += ("stop_ingress_cut_10g",)
+# Argument registers written while each kind of table command is busy
+CASES += ("table_writeback_busy",)
+# Stops of a port before the decision of a frame that its VLAN would drop
+CASES += ("rx_stop_vlan_count",)
+# Stops of the CPU port while an inject header waits for buffer room
+CASES += ("cpu_inject_stop_wait",)
+# Aging ticks that fall due while a flush of the unicast table runs
+CASES += ("aging_sweep_busy",)
+# PTP correction and speed committed at an egress while copies queue for it
+CASES += ("ptp_commit_queued",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
