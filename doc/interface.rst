@@ -915,7 +915,9 @@ cycles. The slot of an entry is its index divided by 4 for the buckets and
 is made after any table command that is waiting but ahead of learn requests,
 once the learn requests already started are in every copy. Visits that fall
 due while the engine is busy are kept in order, up to 15 of them, so a busy
-engine delays the sweep but does not skip a slot. Learning delays a visit by
+engine delays the sweep but does not skip a slot. A tick that finds 15 visits
+owed is lost, and the next visit still takes the slot after the last one
+visited or owed. Learning delays a visit by
 at most the few cycles the started requests take, so only table commands and
 cuckoo walks can make visits wait behind each other. At each visit every
 dynamic entry of the slot whose hit bit is set has it cleared, and every
