@@ -115,7 +115,12 @@ class Epoch:
             for change, bits in self.pps_control:
                 if start <= change <= end and not bits & PPS_ENABLE:
                     end = min(end, change)
-            pulses.append((start, min(end, last)))
+            end = min(end, last)
+            # A pulse restarted by a second that starts inside it is one high level at the pin
+            if pulses and pulses[-1][1] + 1 == start:
+                pulses[-1] = (pulses[-1][0], end)
+            else:
+                pulses.append((start, end))
         return pulses
 
 

@@ -13,6 +13,7 @@ module tg_time_base_chk
     input tg_tb_stat_t tb_stat,
     // verilator lint_on UNUSEDSIGNAL
     input logic pps_out,
+    input logic second_next,
     input tg_time_t port_time[NUM_XPORTS],
     input logic [NS_W-1:0] counter_ns,
     input logic [SEC_W-1:0] counter_sec,
@@ -28,7 +29,6 @@ module tg_time_base_chk
   // verilator lint_on UNUSEDSIGNAL
 
   assign first_port = port_time[0];
-  logic [15:0] pps_high_cycles;
 
   always_comb begin
     for (int port = 0; port < NUM_XPORTS; port++) begin
@@ -36,14 +36,24 @@ module tg_time_base_chk
     end
   end
 
-  // Pulse length counter
+  // Current pulse. A second that starts while the output is enabled begins a
+  // new pulse, also inside an older one, and the pulse keeps the width in
+  // force in the cycle before it rose whatever is written later.
+  logic pulse_start;
+  logic [16:0] pulse_age_q;
+  logic [16:0] pulse_width_q;
+
+  assign pulse_start = tb_ctl.pps_out_en && second_next;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pps_high_cycles <= '0;
-    end else if (!pps_out) begin
-      pps_high_cycles <= '0;
-    end else if (pps_high_cycles != '1) begin
-      pps_high_cycles <= pps_high_cycles + 16'd1;
+      pulse_age_q   <= '1;
+      pulse_width_q <= '0;
+    end else if (pulse_start) begin
+      pulse_age_q   <= '0;
+      pulse_width_q <= (tb_ctl.pps_out_cycles == '0) ? 17'd1 : 17'(tb_ctl.pps_out_cycles);
+    end else if (pulse_age_q != '1) begin
+      pulse_age_q <= pulse_age_q + 17'd1;
     end
   end
 
@@ -85,10 +95,7 @@ module tg_time_base_chk
 
   // A 1PPS pulse never outlasts its width, one cycle for a width of zero
   a_pps_width :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pps_out && tb_ctl.pps_out_cycles != '0 && $stable(
-      tb_ctl.pps_out_cycles
-  )) |-> pps_high_cycles < tb_ctl.pps_out_cycles);
+  assert property (@(posedge clk) disable iff (!rst_n) pps_out |-> pulse_age_q < pulse_width_q);
 
 endmodule
 
@@ -98,6 +105,7 @@ bind tg_time_base tg_time_base_chk u_tg_time_base_chk (
     .tb_ctl(tb_ctl),
     .tb_stat(tb_stat),
     .pps_out(pps_out),
+    .second_next(stat_second_next),
     .port_time(port_time),
     .counter_ns(u_counter.ns_q),
     .counter_sec(u_counter.sec_q),
