@@ -60,7 +60,9 @@ module tg_ibm_chk
     input logic [STREAM_W-1:0] release_stream
 );
 
-  localparam int unsigned SEQ_W = 8;
+  // A copy to a stalled CPU can wait while hundreds of frames arrive, so the
+  // numbers must span far more than a buffer's worth of frames
+  localparam int unsigned SEQ_W = 16;
 
   // Reads behind writer
   a_read_written :
@@ -150,9 +152,12 @@ module tg_ibm_chk
     end
 
     // Forget a last copy once it is half the number space old, so that the
-    // comparison never wraps
+    // comparison never wraps. The age is compared, not matched, because a
+    // copy that waited long may start already that old.
     for (int slot = 0; slot < 2 * NUM_XPORTS; slot++) begin
-      if (header_seq_q - last_seq_next[slot] == SEQ_W'(1) << (SEQ_W - 1)) begin
+      logic [SEQ_W-1:0] age;
+      age = header_seq_q - last_seq_next[slot];
+      if (age[SEQ_W-1]) begin
         last_valid_next[slot] = 1'b0;
       end
     end
