@@ -1705,8 +1705,8 @@ temporal operator. The concurrent form sits in a checker in ``rtl/chk``,
 listed in ``rtl/tg_chk.f``, and runs wherever that list is read: lint, the
 unit tests of the buffer manager and the framer, and every top-level case of
 the 4, 8 and 32-port builds, four-state runs included. A case fails when any
-assertion fires. In simulation a frame is told apart by the free-running stamp
-in its header beat instead of a sequence number in its data.
+assertion fires. In simulation a frame is told apart by the record that its
+ingress sent it for, instead of a sequence number in its data.
 
 The transfer checker files each frame of an ingress where the buffer manager
 names it. An admitted frame goes under its first page, which the buffer
@@ -1718,10 +1718,23 @@ the bypass, whose end beat follows the frame's own end within a few cycles, so
 a ring of four more records holds those. A ring in arrival order would not do,
 because any number of later frames can pass one waiting copy. The checker reads
 the writer's admission and free-list head in the header cycle to pick the
-record. ``a_record_free`` fails when a record is written while a copy still
-reads it, from its header to its end beat, so a bound that is too small fails
-by name, and a waiting copy of a frame that was written over fails
-``a_header_known``.
+record. ``a_record_free`` fails when a record is written while a copy read
+from the buffer still reads it, from its header to its end beat, so a bound
+that is too small fails by name, and a waiting copy of a frame that was
+written over fails ``a_header_known``. A bypass copy is left out of that rule.
+It reads no page, and when its frame is cut for being oversize the page can be
+freed and taken by the next frame of the ingress a cycle after the cut, while
+the copy's end beat is still on its way. Its frame has ended by then, so the
+egress finishes the copy on the figures it kept from the record.
+
+A header beat at an egress is traced back to its record through the
+crossbar input that sent it, one cycle earlier for a line egress and two for
+the CPU egress. A read stream names the frame it reads (its first page), and a
+bypass unit sends the frame whose header it took, so the checker notes the
+record of each bypass unit's frame. The header's stamp must still match the
+record. We do not look frames up by their stamp alone, because the time base
+may be set to an increment of zero, and then every frame of an ingress carries
+the same stamp.
 
 The same checker holds the raised prefill of `Speed changes`_ against the
 raised rows of *Tugtupite-LLS interface specification* (section *Launch rule

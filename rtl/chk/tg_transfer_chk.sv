@@ -3,8 +3,10 @@
 // copies of one ingress and class reach each egress in arrival order. A copy
 // read at 10G whose egress then runs at 25G waits for the raised prefill of
 // the interface specification, worked out here from the frame's own MTU.
-// Frames are told apart by the free-running stamp, the top bits of their
-// header beat, and numbered at the buffer manager's input.
+// Each header beat is traced back to its frame's record through the read
+// stream or bypass unit that sent it, since the time base may stand still and
+// give every frame one stamp. The stamp must still match, and frames are
+// numbered at the buffer manager's input.
 // verilator lint_off SYNCASYNCNET
 module tg_transfer_chk
   import tg_pkg::*;
@@ -163,23 +165,63 @@ module tg_transfer_chk
     end
   end
 
+  // The record of each frame a bypass unit has taken
+  logic [SLOT_W-1:0] bypass_slot_q[NUM_XPORTS][2];
+
+  for (genvar port = 0; port < NUM_XPORTS; port++) begin : g_bypass_slot
+    for (genvar unit = 0; unit < 2; unit++) begin : g_unit
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bypass_slot_q[port][unit] <= '0;
+        end else if (g_ibm[port].u_ibm.g_bypass[unit].u_bypass.rx_start) begin
+          bypass_slot_q[port][unit] <= header_slot[port];
+        end
+      end
+    end
+  end
+
+  // Record of the frame on each crossbar input, from the read stream's frame
+  // or the bypass unit that sends
+  logic [SLOT_W-1:0] source_slot_now[NUM_XPORTS];
+
+  for (genvar port = 0; port < NUM_XPORTS; port++) begin : g_source_slot
+    logic [PAGE_W-1:0] stream_frame[STREAMS];
+
+    always_comb begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        stream_frame[stream] = '0;
+        if (stream < READ_STREAMS) begin
+          stream_frame[stream] = g_ibm[port].u_ibm.u_reader.stream_out_frame_q[stream];
+        end
+      end
+    end
+
+    assign source_slot_now[port] = (ibm_xbar_beat[port].stream == BYPASS_STREAM) ?
+        bypass_slot_q[port][g_ibm[port].u_ibm.unit_out_valid[1]] :
+        SLOT_W'(stream_frame[ibm_xbar_beat[port].stream]);
+  end
+
   // Read streams granted while every egress of theirs was at 10G, and whether
   // their ingress has surely been at 25G since. A chained copy takes the
   // ingress speed of its own start, so any cycle at 10G clears the mark.
+  // What each ingress put on the crossbar one and two cycles ago is kept,
+  // because a line egress sees it one cycle later and the CPU egress two.
   logic [STREAMS-1:0] stream_slow_q[NUM_XPORTS];
   logic [STREAMS-1:0] stream_ingress_fast_q[NUM_XPORTS];
-  logic [STREAM_W-1:0] source_stream_q[NUM_XPORTS];
-  logic [FR_W-1:0] source_stamp_q[NUM_XPORTS];
-  logic source_header_q[NUM_XPORTS];
+  logic [STREAM_W-1:0] source_stream_q[NUM_XPORTS][2];
+  logic [FR_W-1:0] source_stamp_q[NUM_XPORTS][2];
+  logic [SLOT_W-1:0] source_slot_q[NUM_XPORTS][2];
+  logic source_header_q[NUM_XPORTS][2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int port = 0; port < NUM_XPORTS; port++) begin
         stream_slow_q[port] <= '0;
         stream_ingress_fast_q[port] <= '0;
-        source_stream_q[port] <= '0;
-        source_stamp_q[port] <= '0;
-        source_header_q[port] <= 1'b0;
+        source_stream_q[port] <= '{'0, '0};
+        source_stamp_q[port] <= '{'0, '0};
+        source_slot_q[port] <= '{'0, '0};
+        source_header_q[port] <= '{1'b0, 1'b0};
       end
     end else begin
       for (int port = 0; port < NUM_XPORTS; port++) begin
@@ -193,11 +235,16 @@ module tg_transfer_chk
         if (!fast_now[port]) begin
           stream_ingress_fast_q[port] <= '0;
         end
-        source_header_q[port] <= ibm_xbar_beat[port].valid && ibm_xbar_beat[port].beat.hdr;
+        source_header_q[port][0] <= ibm_xbar_beat[port].valid && ibm_xbar_beat[port].beat.hdr;
         if (ibm_xbar_beat[port].valid) begin
-          source_stream_q[port] <= ibm_xbar_beat[port].stream;
-          source_stamp_q[port]  <= ibm_xbar_beat[port].beat.data[DATA_W-1-:FR_W];
+          source_stream_q[port][0] <= ibm_xbar_beat[port].stream;
+          source_stamp_q[port][0]  <= ibm_xbar_beat[port].beat.data[DATA_W-1-:FR_W];
+          source_slot_q[port][0]   <= source_slot_now[port];
         end
+        source_header_q[port][1] <= source_header_q[port][0];
+        source_stream_q[port][1] <= source_stream_q[port][0];
+        source_stamp_q[port][1]  <= source_stamp_q[port][0];
+        source_slot_q[port][1]   <= source_slot_q[port][0];
       end
     end
   end
@@ -251,10 +298,16 @@ module tg_transfer_chk
   logic [SLOT_W-1:0] record_found_slot[NUM_XPORTS];
 
   for (genvar egress = 0; egress < NUM_XPORTS; egress++) begin : g_copy
+    localparam int unsigned LAG = (egress < NUM_PORTS) ? 0 : 1;
+
     // verilator lint_off UNUSEDSIGNAL
     tg_xout_t beat;
     // verilator lint_on UNUSEDSIGNAL
     logic source_ok;
+    logic [PORT_W-1:0] source_index;
+    logic source_seen;
+    logic source_bypass;
+    logic [SLOT_W-1:0] source_slot;
     logic [PORT_W-1:0] source;
     logic found;
     logic [SLOT_W-1:0] found_slot;
@@ -263,6 +316,7 @@ module tg_transfer_chk
     logic [SEQ_W-1:0] distance;
 
     logic in_transfer_q;
+    logic transfer_bypass_q;
     logic [PORT_W-1:0] transfer_port_q;
     logic [WORD_CNT_W-1:0] transfer_words_q;
     logic [SLOT_W-1:0] transfer_slot_q;
@@ -279,25 +333,23 @@ module tg_transfer_chk
     assign beat = xbar_egress_beat[egress];
     assign source = beat.src_port;
     assign source_ok = int'(beat.src_port) < NUM_XPORTS;
+    assign source_index = source_ok ? source : '0;
+    assign source_seen = source_header_q[source_index][LAG] &&
+        source_stamp_q[source_index][LAG] == beat.beat.data[DATA_W-1-:FR_W];
+    assign source_bypass = source_stream_q[source_index][LAG] == BYPASS_STREAM;
+    assign source_slot = source_slot_q[source_index][LAG];
 
-    // The frame of a header beat, looked up by its stamp
+    // The frame of a header beat, from the record its ingress sent it for
     always_comb begin
       found = 1'b0;
-      found_slot = '0;
-      found_seq = '0;
-      found_class = 1'b0;
-      if (beat.valid && beat.beat.hdr && source_ok) begin
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          if (frame_known_q[source][slot] &&
-              frame_stamp_q[source][slot] == beat.beat.data[DATA_W-1-:FR_W]) begin
-            found = 1'b1;
-            found_slot = SLOT_W'(slot);
-            found_seq = frame_seq_q[source][slot];
-            found_class = frame_class_q[source][slot];
-          end
-        end
+      found_slot = source_slot;
+      found_seq = frame_seq_q[source_index][source_slot];
+      found_class = frame_class_q[source_index][source_slot];
+      if (beat.valid && beat.beat.hdr && source_ok && source_seen) begin
+        found = frame_known_q[source][source_slot] &&
+            frame_stamp_q[source][source_slot] == beat.beat.data[DATA_W-1-:FR_W];
       end
-      distance = found_seq - last_seq_q[source_ok?source : '0][found_class];
+      distance = found_seq - last_seq_q[source_index][found_class];
     end
 
     // The ingress has ended a frame before its last beat leaves. The record
@@ -309,16 +361,20 @@ module tg_transfer_chk
     assign expect_known = transfer_known_q &&
         (record_kept ? frame_ended_q[transfer_port_q][transfer_slot_q] : kept_ended_q);
 
-    assign record_busy[egress] = in_transfer_q && transfer_known_q;
+    // A bypass copy reads no page, and its frame has ended by the next header
+    // of its ingress, whose record may then take the slot while the egress
+    // goes on with the figures it kept
+    assign record_busy[egress] = in_transfer_q && transfer_known_q && !transfer_bypass_q;
     assign record_busy_port[egress] = transfer_port_q;
     assign record_busy_slot[egress] = transfer_slot_q;
-    assign record_found[egress] = found;
+    assign record_found[egress] = found && !source_bypass;
     assign record_found_port[egress] = source;
     assign record_found_slot[egress] = found_slot;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         in_transfer_q <= 1'b0;
+        transfer_bypass_q <= 1'b0;
         transfer_port_q <= '0;
         transfer_words_q <= '0;
         transfer_slot_q <= '0;
@@ -338,13 +394,14 @@ module tg_transfer_chk
         if (beat.valid) begin
           if (beat.beat.hdr) begin
             in_transfer_q <= 1'b1;
+            transfer_bypass_q <= source_bypass;
             transfer_port_q <= beat.src_port;
             transfer_words_q <= '0;
             transfer_slot_q <= found_slot;
             transfer_seq_q <= found_seq;
             transfer_known_q <= found;
-            kept_words_q <= frame_words_q[source_ok?source : '0][found_slot];
-            kept_ended_q <= frame_ended_q[source_ok?source : '0][found_slot];
+            kept_words_q <= frame_words_q[source_index][found_slot];
+            kept_ended_q <= frame_ended_q[source_index][found_slot];
             if (found) begin
               last_seq_q[source][found_class]   <= found_seq;
               last_valid_q[source][found_class] <= 1'b1;
@@ -364,6 +421,11 @@ module tg_transfer_chk
     assert property (@(posedge clk) disable iff (!rst_n) !granted_twice[egress]);
     a_grant_free_egress :
     assert property (@(posedge clk) disable iff (!rst_n) granted[egress] |-> grant_allowed[egress]);
+
+    // The header left its ingress one cycle ago, two for the CPU egress
+    a_header_stream_seen :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat.valid && beat.beat.hdr && source_ok |-> source_seen);
 
     // Whole frames
     a_header_starts_transfer :
@@ -420,11 +482,11 @@ module tg_transfer_chk
           !g_egress[egress].u_egress.editor_in_body;
       assign occupancy = g_egress[egress].u_egress.u_fifo.occupancy_q;
 
-      assign header_stream = source_stream_q[source_ok?source : '0];
-      assign header_raised = (found && stream_slow_q[source][header_stream]) ?
-          raised_words(frame_mtu_words_q[source][found_slot],
-                       frame_fast_q[source][found_slot] ||
-                       stream_ingress_fast_q[source][header_stream]) : '0;
+      assign header_stream = source_stream_q[source_index][0];
+      assign header_raised = (found && stream_slow_q[source][header_stream]) ? raised_words(
+          frame_mtu_words_q[source][found_slot],
+          frame_fast_q[source][found_slot] || stream_ingress_fast_q[source][header_stream]
+      ) : '0;
 
       // A start that finds no copy and a header that pairs with such a start
       // in the same cycle leave the queue alone
@@ -454,17 +516,10 @@ module tg_transfer_chk
           if (copy_pop) begin
             copy_head_q <= copy_head_q + 1'b1;
           end
-          copy_count_q <= copy_count_q + (COPY_W + 1)'(copy_push) - (COPY_W + 1)'(copy_pop);
+          copy_count_q   <= copy_count_q + (COPY_W + 1)'(copy_push) - (COPY_W + 1)'(copy_pop);
           starts_ahead_q <= starts_ahead_q + 2'(start_ahead) - 2'(header_behind);
         end
       end
-
-      // The header of this line egress left its ingress a cycle ago
-      a_header_stream_seen :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          beat.valid && beat.beat.hdr && source_ok |->
-          source_header_q[source] &&
-          source_stamp_q[source] == beat.beat.data[DATA_W-1-:FR_W]);
 
       a_copies_tracked :
       assert property (@(posedge clk) disable iff (!rst_n || port_off)
