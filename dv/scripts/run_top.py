@@ -93,6 +93,9 @@ CASES += ("meet_random",)
 CASES += ("chaos_speed_stop",)
 # A 10G ingress stopped at every phase of its fast-path copy's words
 CASES += ("stop_ingress_cut_10g",)
+# Legal inputs on which bound checkers once fired: pulses restarted or rewritten, oversize
+# frames, a stalled CPU at its page limit and a stopped time base
+CASES += ("pps_pulse_restart", "oversize_random", "cpu_limit_order", "timebase_frozen")
 
 
 # Build size and measured seconds of each case, which set the order in which make
