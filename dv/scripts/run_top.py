@@ -103,6 +103,9 @@ CASES += ("cpu_inject_stop_wait",)
 CASES += ("aging_sweep_busy",)
 # PTP correction and speed committed at an egress while copies queue for it
 CASES += ("ptp_commit_queued",)
+# Legal inputs on which bound checkers once fired: pulses restarted or rewritten, oversize
+# frames, a stalled CPU at its page limit and a stopped time base
+CASES += ("pps_pulse_restart", "oversize_random", "cpu_limit_order", "timebase_frozen")
 
 
 # Build size and measured seconds of each case, which set the order in which make
