@@ -1114,13 +1114,16 @@ late as the frame allows:
 * PTP correction. The editor captures the old correctionField and checksum
   of every event message, whatever the setting. A word that holds those
   fields waits in the output register until the set is known, and then waits
-  for the new values only if the set has correction on. At 25G a /S/ that is
-  already in the transmit register leaves in this cycle or the next, so the
-  word can go as soon as the two sets that the copy may take both have
-  correction off, or both have it on. In the second case the transparent
-  clock already holds the correctionField of the strobe's own cycle, so an
-  event message over Ethernet can start in lane 0 with its second word going
-  out with the /S/ strobe.
+  for the new values only if the set has correction on. The strobe that takes
+  the /S/ settles the set in its own cycle, and the word goes with that
+  strobe, because after a lane-0 start at 25G the next strobe may come in the
+  following cycle and would otherwise find the framer empty. At 25G a /S/
+  that is already in the transmit register leaves in this cycle or the next,
+  so the word can go sooner, as soon as the two sets that the copy may take
+  both have correction off, or both have it on. In the second case the
+  transparent clock already holds the correctionField of the strobe's own
+  cycle, so an event message over Ethernet can start in lane 0 with its second
+  word going out with the /S/ strobe.
 * Launch of a stored copy. Whether it waits for its old values is decided on
   any of the last five sets having correction on, so a late commit that
   turns correction on still finds the values in time at 25G. At 10G the strobe
@@ -1133,11 +1136,10 @@ first gap that ends five or more cycles after the new speed is committed, and
 across the switch two strobes can be six cycles apart. We cannot tell from the
 committed speed which pattern a waiting /S/ will meet, so from the change until
 an /S/ strobe that ends such a gap the editor takes no set early, and ends a
-frame or lets its PTP fields go only after the /S/ strobe. A frame read from
-the buffer starts in lane 8 in that window, because a lane-0 start at 25G
-needs the word with an Ethernet event message's correctionField in the
-strobe's own cycle. The window costs a few bytes of gap at most and only after
-a speed change.
+frame or lets its PTP fields go no sooner than the /S/ strobe. A frame read
+from the buffer starts in lane 8 in that window, which leaves the framer a
+word of margin behind that strobe. The window costs a few bytes of gap at most
+and only after a speed change.
 
 A fast-path copy may put out its /S/ before the editor has read its header.
 The editor then keeps that strobe's set aside and gives it to the frame when

@@ -557,12 +557,15 @@ module tg_editor
   assign emit_overlap = overlap_correction || overlap_checksum;
 
   // A word that holds the fields waits until the frame's set is known, and
-  // then for the fields only if the set has PTP correction on. At 25G a /S/
-  // already loaded leaves in this cycle or the next, so the set is known once
-  // the two sets it may take agree.
-  assign stage_ptp_known = start_seen || ptp_off_early || ptp_on_early ||
+  // then for the fields only if the set has PTP correction on. The strobe
+  // that takes /S/ takes the lead set, and the word must go in that very
+  // cycle for a lane-0 start at 25G, so the strobe itself makes the set known.
+  // At 25G a /S/ already loaded leaves in this cycle or the next, so the set
+  // is known sooner once the two sets it may take agree, and either way the
+  // lead set then gives the word its fields.
+  assign stage_ptp_known = start_seen || start_own || ptp_off_early || ptp_on_early ||
       (set_known_early && !lead_ptp_on);
-  assign stage_ptp_on = start_seen ? frame_ptp_on : ptp_on_early;
+  assign stage_ptp_on = start_seen ? frame_ptp_on : lead_ptp_on;
   assign patch_ready = !emit_overlap || (stage_ptp_known && (!stage_ptp_on ||
       ((!overlap_correction || correction_ready) && (!overlap_checksum || checksum_ready))));
 
@@ -802,8 +805,9 @@ module tg_editor
 
   // A runt whose end still waits for its set starts in lane 8, because its
   // third word would come too late for a lane-0 start. So does every frame
-  // while the strobe pattern may change, because a word with PTP fields can
-  // then go only after the /S/ strobe, a cycle late for lane 0.
+  // while the strobe pattern may change. No set is known early then, so PTP
+  // fields and frame ends go no sooner than the /S/ strobe, and lane 8 keeps
+  // a word of margin behind it.
   assign editor_lane0_ok = !end_word_late && !pattern_unsure;
 
   // Frame's transmit set
