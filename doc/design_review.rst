@@ -364,8 +364,9 @@ speed and stop case for row 72.
      - The interface fixes the boundary at the committed set of four cycles
        before the /S/ strobe. The egress keeps the sets of the last four
        cycles, and the editor takes the one that the strobe selects. The frame
-       end and any word with PTP fields wait until that set is known (see
-       *Transmit settings* in the design notes). A runt with one word gone
+       end and any word with PTP fields wait until that set is known, at the
+       latest in the cycle of the /S/ strobe (see *Transmit settings* in the
+       design notes). A runt with one word gone
        ahead lets its end go in the cycle of its /S/ strobe. A runt with none
        is offered to the framer, in every cycle, as its first word for the set
        that a strobe in the next cycle would select, and the framer takes the
@@ -375,7 +376,9 @@ speed and stop case for row 72.
        buffer start in lane 8 until then.
      - top-level cases ``tx_commit_stored``, ``tx_commit_boundary``,
        ``tx_commit_sweep``, ``tx_commit_comp``, ``tx_settings_short_runt``,
-       ``tx_settings_runt_sweep`` and ``tx_settings_speed_change``
+       ``tx_settings_runt_sweep`` and ``tx_settings_speed_change``, and the
+       egress unit test, which toggles PTP correction and lowers the speed
+       while stored event messages queue
    * - 30
      - The requirement that all copies of a multicast frame to idle egresses
        leave in one cycle is narrowed in the interface to egresses of one

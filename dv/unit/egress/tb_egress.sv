@@ -118,6 +118,7 @@ module tb_egress;
     bit cut;
     int start_cycle;
     ptp_expect_t ptp;
+    bit message;
   } expect_t;
 
   // PTP frames: kind 0 none, 1 over Ethernet, 2 over UDP/IPv4
@@ -132,6 +133,22 @@ module tb_egress;
   // 25G lane-0 messages over Ethernet by the cycles a loaded /S/ word waited
   // for its strobe, so both departure cycles after a load are seen
   int ptp_ethernet_lane0_wait[2];
+  // PTP correction of the committed set by cycle. With ptp_by_start a copy is
+  // corrected when the set of four cycles before its /S/ strobe has it on.
+  localparam int unsigned PTP_HISTORY = 64;
+  bit ptp_corr_at[PTP_HISTORY];
+  bit ptp_by_start;
+  bit commit_toggle;
+  // 25G lane-0 starts whose two candidate sets differ, by the set taken
+  int ptp_commit_edge[2];
+  // Committed speed by cycle, which the departure stamp takes four cycles
+  // before the /S/ strobe. A commit down to 10G in cycle speed_drop_cycle
+  // moves the transmit pattern at the first gap from five cycles after it.
+  bit fast_at[PTP_HISTORY];
+  bit speed_drop_armed;
+  bit speed_drop_pending;
+  int speed_drop_cycle;
+  int speed_drop_starts;
   expect_t expect_queue[$];
   byte unsigned expect_bytes[$];
   tg_tx_evt_t stat_queue[$];
@@ -205,6 +222,10 @@ module tb_egress;
   always @(negedge clk) begin
     tg_xout_t send;
     bit room_seen;
+    if (speed_drop_pending && cycle >= speed_drop_cycle + 5 && !in_frame) begin
+      strobes_per_33 = 8;
+      speed_drop_pending = 1'b0;
+    end
     pcs_tx_strobe <= pattern_at(cycle, tx_phase);
     cfg.trailer <= trailer_mode;
     time_now.sec <= tod_sec;
@@ -479,6 +500,7 @@ module tb_egress;
       entry.ptp.checksum_at -= 4;
       entry.ptp.udp_at -= 4;
     end
+    entry.message = entry.ptp.ptp;
     entry.ptp.ptp = entry.ptp.ptp && cfg.ptp_corr;
     pending_ptp   = '{default: 0};
     expect_queue.push_back(entry);
@@ -654,6 +676,9 @@ module tb_egress;
       return;
     end
     entry = expect_queue.pop_front();
+    if (ptp_by_start) begin
+      entry.ptp.ptp = entry.message && ptp_corr_at[(frame_start_cycle-4)%PTP_HISTORY];
+    end
     payload_length = got_bytes.size() - 4;
     check(payload_length == entry.length, $sformatf(
           "length %0d, expected %0d", payload_length, entry.length));
@@ -725,6 +750,13 @@ module tb_egress;
         void'(stat_due_cycle.pop_front());
       end
       fifo_filled = (u_dut.u_fifo.occupancy_q >= FILLED_WORDS);
+      ptp_corr_at[cycle%PTP_HISTORY] = cfg.ptp_corr;
+      fast_at[cycle%PTP_HISTORY] = (cfg.speed == SPEED_25G);
+      if (speed_drop_armed && cfg.speed == SPEED_10G) begin
+        speed_drop_armed   = 1'b0;
+        speed_drop_pending = 1'b1;
+        speed_drop_cycle   = cycle;
+      end
       if (u_dut.u_framer.abort_now) underrun_seen = 1'b1;
       if (pcs_tx_word.ctrl[0] && pcs_tx_word.data[7:0] == XGMII_START) begin
         if (!start_shown) start_shown_cycle = cycle;
@@ -757,8 +789,11 @@ module tb_egress;
                 model_deficit = (model_deficit + 12 - int'(gap) < 0) ? 0 :
                     model_deficit + 12 - int'(gap);
               end
-              stamp_queue.push_back(model_stamp(
-                                    time_now, lane == 8, cfg.speed == SPEED_25G, cfg.tx_comp));
+              stamp_queue.push_back(
+                  model_stamp(time_now, lane == 8, fast_at[(cycle-4)%PTP_HISTORY], cfg.tx_comp));
+              if (lane == 0 && cycle > speed_drop_cycle && cycle <= speed_drop_cycle + 2) begin
+                speed_drop_starts++;
+              end
               if (stamp_queue[$].sec != time_now.sec) stamps_rolled++;
               frame_departure_fr = stamp_queue[$].fr;
               if (lane == 8) stamps_lane8++;
@@ -771,6 +806,10 @@ module tb_egress;
               frame_start_cycle = cycle;
               frame_start_lane = lane;
               frame_start_wait = cycle - start_shown_cycle;
+              if (ptp_by_start && lane == 0 && cfg.speed == SPEED_25G &&
+                  ptp_corr_at[(cycle-4)%PTP_HISTORY] != ptp_corr_at[(cycle-3)%PTP_HISTORY]) begin
+                ptp_commit_edge[ptp_corr_at[(cycle-4)%PTP_HISTORY]]++;
+              end
             end else if (!control || value != XGMII_IDLE) begin
               check(1'b0, $sformatf("lane %0d outside a frame is %02x/%0d", lane, value, control));
             end
@@ -1077,6 +1116,110 @@ module tb_egress;
     underrun_seen = underrun_seen || underrun_before;
   endtask
 
+  // Stored messages queue while commits toggle the correction every few
+  // cycles, so a lane-0 /S/ often meets a strobe whose set differs from that
+  // of the cycle after. Its second word, with correctionField, must still go
+  // with that strobe.
+  task automatic run_ptp_commit(input string label, input int frames, input int kind);
+    int failed_before;
+    int checked_before;
+    bit underrun_before;
+    expect_queue = {};
+    expect_bytes = {};
+    stat_queue = {};
+    stat_due = {};
+    stat_due_cycle = {};
+    failed_before = failed;
+    checked_before = ptp_checked;
+    underrun_before = underrun_seen;
+    underrun_seen = 1'b0;
+    source_stall_percent = 0;
+    trailer_mode = TRAILER_OFF;
+    ptp_by_start = 1'b1;
+    commit_toggle = 1'b1;
+    fork
+      while (commit_toggle) begin
+        repeat ($urandom_range(3, 12)) @(posedge clk);
+        cfg.ptp_corr <= !cfg.ptp_corr;
+      end
+    join_none
+    for (int frame = 0; frame < frames; frame++) begin
+      ptp_kind = (kind == 0) ? $urandom_range(1, 2) : kind;
+      send_stored($urandom_range(64, 200), $urandom_range(0, 1), $urandom_range(0, 1), 1'b0);
+      while (paced_queue.size() > 200) @(posedge clk);
+    end
+    ptp_kind = 0;
+    drain();
+    commit_toggle = 1'b0;
+    repeat (16) @(posedge clk);
+    cfg.ptp_corr <= 1'b0;
+    repeat (8) @(posedge clk);
+    ptp_by_start = 1'b0;
+    $display("egress: PTP %s: %0d frames checked, %0d failures%s", label,
+             ptp_checked - checked_before, failed - failed_before,
+             underrun_seen ? ", ran out of data" : "");
+    underrun_seen = underrun_seen || underrun_before;
+  endtask
+
+  // Commits that lower the speed to 10G while stored messages queue at 25G.
+  // A lane-0 /S/ loaded just before the commit leaves on the 25G pattern
+  // while no set is known early.
+  task automatic run_ptp_speed_drop(input int rounds);
+    int failed_before;
+    int checked_before;
+    bit underrun_before;
+    failed_before = failed;
+    checked_before = ptp_checked;
+    underrun_before = underrun_seen;
+    underrun_seen = 1'b0;
+    source_stall_percent = 0;
+    trailer_mode = TRAILER_OFF;
+    for (int round = 0; round < rounds; round++) begin
+      set_speed(20, $urandom_range(0, 32), 0);
+      cfg.ptp_corr <= 1'b1;
+      repeat (8) @(posedge clk);
+      for (int frame = 0; frame < 8; frame++) begin
+        ptp_kind = $urandom_range(1, 2);
+        send_stored($urandom_range(64, 120), $urandom_range(0, 1), $urandom_range(0, 1), 1'b0);
+      end
+      ptp_kind = 0;
+      repeat ($urandom_range(30, 80)) @(posedge clk);
+      speed_drop_armed = 1'b1;
+      cfg.speed <= SPEED_10G;
+      drain();
+      check(!speed_drop_pending, "transmit pattern never moved to 10G");
+    end
+    cfg.ptp_corr <= 1'b0;
+    $display("egress: PTP 25G to 10G commits: %0d frames checked, %0d failures%s",
+             ptp_checked - checked_before, failed - failed_before,
+             underrun_seen ? ", ran out of data" : "");
+    underrun_seen = underrun_seen || underrun_before;
+  endtask
+
+  task automatic run_commit_cases();
+    ptp_commit_edge = '{0, 0};
+    set_speed(20, 0, 0);
+    run_ptp_commit("25G commits, Ethernet", 300, 1);
+    set_speed(20, 9, 20);
+    run_ptp_commit("25G commits, mixed", 200, 0);
+    set_speed(8, 0, 5);
+    run_ptp_commit("10G commits, mixed", 100, 0);
+    speed_drop_starts = 0;
+    run_ptp_speed_drop(80);
+    // Lane-0 starts taken one or two cycles after the commit reached the egress
+    check(speed_drop_starts > 3, $sformatf(
+          "only %0d lane-0 starts just after a commit down to 10G", speed_drop_starts));
+    $display("egress: lane-0 starts just after a commit down to 10G: %0d", speed_drop_starts);
+    // Both ways of the toggle at the strobe that takes a lane-0 /S/
+    check(ptp_commit_edge[0] > 5 && ptp_commit_edge[1] > 5, $sformatf(
+          "25G lane-0 starts between differing sets, taking off/on: %0d/%0d",
+          ptp_commit_edge[0],
+          ptp_commit_edge[1]
+          ));
+    $display("egress: 25G lane-0 starts between differing sets, taking off/on: %0d/%0d",
+             ptp_commit_edge[0], ptp_commit_edge[1]);
+  endtask
+
   // Runts, marked bad by the receive side, with and without a tag
   task automatic run_runts(input int frames);
     source_stall_percent = 0;
@@ -1109,6 +1252,13 @@ module tb_egress;
     stamps_checked = 0;
     ptp_kind = 0;
     ptp_truncate = 1'b0;
+    ptp_by_start = 1'b0;
+    commit_toggle = 1'b0;
+    ptp_commit_edge = '{0, 0};
+    speed_drop_armed = 1'b0;
+    speed_drop_pending = 1'b0;
+    speed_drop_cycle = -100;
+    speed_drop_starts = 0;
     pending_ptp = '{default: 0};
     ptp_checked = 0;
     ptp_udp_checked = 0;
@@ -1143,8 +1293,11 @@ module tb_egress;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
-    if (!$test$plusargs("ptp_only")) run_regression();
-    run_ptp_cases();
+    if (!$test$plusargs("commit_only")) begin
+      if (!$test$plusargs("ptp_only")) run_regression();
+      run_ptp_cases();
+    end
+    run_commit_cases();
 
     check(!underrun_seen, "a frame ran out of data on the wire");
     $display("egress: %0d departure stamps checked, %0d across a second", stamps_checked,
