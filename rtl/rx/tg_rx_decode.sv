@@ -29,6 +29,7 @@ module tg_rx_decode
     // CRC operation of this word
     output logic dec_crc_valid,
     output logic dec_crc_last,
+    output logic dec_crc_restart,
     output logic dec_crc_eop_slot,
     output logic [DATA_W-1:0] dec_crc_data,
     output logic [NBYTES_W-1:0] dec_crc_nbytes,
@@ -66,8 +67,8 @@ module tg_rx_decode
 
   logic [POS_W-1:0] end_pos;
   logic end_any;
-  logic end_below_half;
   logic end_to_half;
+  logic end_high;
   logic [POS_W-1:0] end_pos_high;
   logic error_below_end_high;
 
@@ -111,8 +112,8 @@ module tg_rx_decode
   // The same facts of end_pos straight from the lanes, which keeps the
   // priority encoder and a compare off the paths from the port pins
   assign end_any = |lane_end;
-  assign end_below_half = |lane_end[HALF_LANES-1:0];
   assign end_to_half = |lane_end[HALF_LANES:0];
+  assign end_high = |lane_end[LANES-1:HALF_LANES];
 
   // Start characters, with no control character in the preamble lanes
   assign start0_ok = word_ctrl[0] && (word_data[7:0] == XGMII_START) &&
@@ -173,13 +174,14 @@ module tg_rx_decode
   logic start_now;
   logic start_is_lane8;
 
-  // A /S/ inside a frame ends that frame as a code error and starts nothing,
-  // because the new start is no more trustworthy than the frame it cuts.
+  // A /S/ inside a frame ends that frame as a code error and starts a new one.
+  // A lane-8 start wins over a lane-0 start in the same word, whose frame
+  // would have no byte. Inside a frame a lane-0 start needs lanes 8 to 15
+  // free of ends, because a word has room for one end and one start only.
   assign busy = (state_q != RX_IDLE);
   assign room = (queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - START_ROOM));
-  assign start_is_lane8 = !(start0_ok && !busy);
-  assign start_now = word_in && room &&
-      ((!busy && (start0_ok || start8_ok)) || (busy && start8_ok && end_below_half));
+  assign start_is_lane8 = !(start0_ok && !start8_ok);
+  assign start_now = word_in && room && (start8_ok || (start0_ok && !(busy && end_high)));
   assign dec_start_lane8 = start_is_lane8;
 
   // A lane-0 start carries its first frame bytes in lanes 8 to 15
@@ -255,6 +257,7 @@ module tg_rx_decode
     dec_queue_beat = '0;
     dec_crc_valid = 1'b0;
     dec_crc_last = 1'b0;
+    dec_crc_restart = 1'b0;
     dec_crc_eop_slot = 1'b0;
     dec_crc_data = word_data;
     dec_crc_nbytes = NBYTES_W'(bytes_taken);
@@ -286,9 +289,12 @@ module tg_rx_decode
         dec_crc_oversize = over && !end_code && !code_seen_q;
         dec_crc_runt = frame_end && !over && !end_code && !code_seen_q &&
             (count_next < LEN_W'(FRAME_MIN));
+        // A lane-0 start here ends the frame at lane 0, and the same CRC
+        // operation restarts the CRC on the new frame's first eight bytes
         if (start_now) begin
           dec_queue_write[1] = 1'b1;
-          dec_queue_beat[1]  = header_beat;
+          dec_queue_beat[1] = header_beat;
+          dec_crc_restart = !start_is_lane8;
         end
       end else if (start_now) begin
         dec_queue_write[0] = 1'b1;

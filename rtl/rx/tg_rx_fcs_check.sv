@@ -12,6 +12,7 @@ module tg_rx_fcs_check
 
     input logic dec_crc_valid,
     input logic dec_crc_last,
+    input logic dec_crc_restart,
     input logic [QUEUE_INDEX_W-1:0] dec_crc_eop_index,
     input logic [DATA_W-1:0] dec_crc_data,
     input logic [NBYTES_W-1:0] dec_crc_nbytes,
@@ -34,6 +35,7 @@ module tg_rx_fcs_check
 
   logic op_valid_q;
   logic op_last_q;
+  logic op_restart_q;
   logic [QUEUE_INDEX_W-1:0] op_index_q;
   logic [DATA_W-1:0] op_data_q;
   logic [NBYTES_W-1:0] op_nbytes_q;
@@ -48,6 +50,7 @@ module tg_rx_fcs_check
     if (!rst_n) begin
       op_valid_q <= 1'b0;
       op_last_q <= 1'b0;
+      op_restart_q <= 1'b0;
       op_index_q <= '0;
       op_nbytes_q <= '0;
       op_code_err_q <= 1'b0;
@@ -58,6 +61,7 @@ module tg_rx_fcs_check
       op_valid_q <= dec_crc_valid;
       if (dec_crc_valid) begin
         op_last_q <= dec_crc_last;
+        op_restart_q <= dec_crc_restart;
         op_index_q <= dec_crc_eop_index;
         op_nbytes_q <= dec_crc_nbytes;
         op_code_err_q <= dec_crc_code_err;
@@ -105,11 +109,27 @@ module tg_rx_fcs_check
   // lane-0 start, so the running register needs only those two counts
   assign crc_next = op_nbytes_q[LANE_W] ? crc_by_count[LANES] : crc_by_count[LANES/2];
 
+  // A word that ends one frame at a lane-0 /S/ and starts the next carries
+  // both in one operation, so the new frame's CRC starts from its upper half.
+  // The restart value only replaces CRC_INIT behind the last-word mux, which
+  // keeps it off the path through the residue compare to the verdict.
+  logic [31:0] crc_restart;
+  logic [31:0] crc_first;
+
+  tg_crc32_16 u_crc_restart (
+      .crc_in(CRC_INIT),
+      .crc_data({{(DATA_W / 2) {1'b0}}, op_data_q[DATA_W-1:DATA_W/2]}),
+      .crc_nbytes(NBYTES_W'(LANES / 2)),
+      .crc_out(crc_restart)
+  );
+
+  assign crc_first = op_restart_q ? crc_restart : CRC_INIT;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_q <= CRC_INIT;
     end else if (op_valid_q) begin
-      crc_q <= op_last_q ? CRC_INIT : crc_next;
+      crc_q <= op_last_q ? crc_first : crc_next;
     end
   end
 

@@ -74,6 +74,7 @@ module tg_rx_mac
   tg_beat_t [1:0] dec_queue_beat;
   logic dec_crc_valid;
   logic dec_crc_last;
+  logic dec_crc_restart;
   logic dec_crc_eop_slot;
   logic [DATA_W-1:0] dec_crc_data;
   logic [NBYTES_W-1:0] dec_crc_nbytes;
@@ -98,6 +99,7 @@ module tg_rx_mac
       .dec_queue_beat(dec_queue_beat),
       .dec_crc_valid(dec_crc_valid),
       .dec_crc_last(dec_crc_last),
+      .dec_crc_restart(dec_crc_restart),
       .dec_crc_eop_slot(dec_crc_eop_slot),
       .dec_crc_data(dec_crc_data),
       .dec_crc_nbytes(dec_crc_nbytes),
@@ -135,6 +137,7 @@ module tg_rx_mac
       .rst_n(rst_n),
       .dec_crc_valid(dec_crc_valid),
       .dec_crc_last(dec_crc_last),
+      .dec_crc_restart(dec_crc_restart),
       .dec_crc_eop_index(dec_crc_eop_index),
       .dec_crc_data(dec_crc_data),
       .dec_crc_nbytes(dec_crc_nbytes),

@@ -32,6 +32,11 @@ module tb_rx_mac;
     int gap;
     // /S/ shares its word with the previous frame's end
     bit shared_start;
+    // Frame whose /S/ takes the place of byte fault_pos (FAULT_START_INSIDE)
+    tb_frame next_frame;
+    // Frame that this one's /S/ ends, and whether the MAC starts nothing here
+    int cuts = -1;
+    bit ignored;
     // Filled by the driver
     bit sent;
     bit dropped;
@@ -104,6 +109,8 @@ module tb_rx_mac;
   int unsigned count_rollover;
   int unsigned count_rollover_lane8;
   int unsigned count_release_start;
+  int unsigned count_inside[2];
+  int unsigned count_ignored;
   bit release_at_start;
 
   int unsigned passed;
@@ -187,24 +194,44 @@ module tb_rx_mac;
 
   // Append one frame to the lane stream, preceded by its gap
   task automatic queue_frame(tb_frame frame);
-    int length;
     for (int index = 0; index < frame.gap; index++) begin
       push_lane(8'h07, 1'b1, -1, -1);
     end
     while ((lane_data.size() % 8) != 0) begin
       push_lane(8'h07, 1'b1, -1, -1);
     end
+    add_frame(frame, -1);
+  endtask
+
+  // A frame from its /S/ on. A /S/ in lane 0 or 8 inside a frame starts the
+  // next one, except a lane-0 /S/ whose frame would have no byte before a
+  // lane-8 /S/, or, inside a frame, whose word ends within lanes 8 to 15.
+  task automatic add_frame(tb_frame frame, int cut_frame);
+    int length;
+    int end_pos;
+    length = frame.bytes.size();
+    end_pos = (frame.fault == FAULT_START_INSIDE) ? frame.fault_pos : length;
     frame.lane8 = ((lane_data.size() % 16) == 8);
+    frame.cuts = cut_frame;
+    frame.ignored = !frame.lane8 && ((frame.fault == FAULT_START_INSIDE && frame.fault_pos == 0) ||
+                                     (cut_frame >= 0 && end_pos < 8));
     frame.id = frames.size();
     frames.push_back(frame);
-    length = frame.bytes.size();
     frame.pos_cycle = new[length + 1];
     push_lane(XGMII_START, 1'b1, frame.id, -2);
     for (int index = 0; index < 6; index++) begin
       push_lane(XGMII_PREAMBLE, 1'b0, frame.id, -3);
     end
     push_lane(XGMII_SFD, 1'b0, frame.id, -3);
-    for (int index = 0; index < length; index++) begin
+    for (int index = 0; index <= length; index++) begin
+      if (frame.fault == FAULT_START_INSIDE && index == frame.fault_pos &&
+          (lane_data.size() % 8) == 0) begin
+        add_frame(inside_frame(frame), frame.id);
+        return;
+      end
+      if (index == length) begin
+        break;
+      end
       if (frame.fault == FAULT_ERROR_CHAR && index == frame.fault_pos) begin
         push_lane(XGMII_ERROR, 1'b1, frame.id, index);
       end else if (frame.fault == FAULT_BAD_CONTROL && index == frame.fault_pos) begin
@@ -220,6 +247,24 @@ module tb_rx_mac;
     end
     push_lane(XGMII_TERM, 1'b1, frame.id, length);
   endtask
+
+  // The frame that a /S/ in lane 0 or 8 starts: the one given, or else the
+  // rest of the cut frame's bytes
+  function automatic tb_frame inside_frame(tb_frame frame);
+    tb_frame inner;
+    int rest;
+    if (frame.next_frame != null) begin
+      return frame.next_frame;
+    end
+    rest = frame.bytes.size() - frame.fault_pos - 1;
+    inner = new();
+    inner.bytes = new[rest > 0 ? rest : 0];
+    for (int index = 0; index < rest; index++) begin
+      inner.bytes[index] = frame.bytes[frame.fault_pos+1+index];
+    end
+    inner.fault = FAULT_NONE;
+    return inner;
+  endfunction
 
   task automatic pad_stream();
     while ((lane_data.size() % 16) != 0) begin
@@ -245,6 +290,10 @@ module tb_rx_mac;
           pos = lane_pos.pop_front();
           if (frame_id >= 0) begin
             if (pos == -2) begin
+              if (frames[frame_id].cuts >= 0) begin
+                frames[frames[frame_id].cuts].pos_cycle[frames[frames[frame_id].cuts].fault_pos] =
+                    cycle;
+              end
               frames[frame_id].sent = 1'b1;
               frames[frame_id].start_cycle = cycle;
               frames[frame_id].start_time = clock_view();
@@ -266,6 +315,8 @@ module tb_rx_mac;
 
   // Monitor state
   tb_seen seen_frames[$];
+  // Last beat seen of the frames checked so far
+  longint unsigned last_beat_cycle;
   tb_seen current;
   bit in_seen;
   tg_rx_evt_t seen_events[$];
@@ -420,7 +471,8 @@ module tb_rx_mac;
     check(seen.sof_cycle == CYCLE_W'(frame.start_cycle), $sformatf("%s sof cycle", name));
     check(
         seen.hdr_cycle >= frame.start_cycle + 1 &&
-          seen.hdr_cycle <= frame.start_cycle + 2 + frame.shared_start,
+          (seen.hdr_cycle <= frame.start_cycle + 2 + frame.shared_start ||
+           seen.hdr_cycle == last_beat_cycle + 1),
         $sformatf("%s header %0d cycles after /S/", name, seen.hdr_cycle - frame.start_cycle));
 
     // Event
@@ -467,12 +519,16 @@ module tb_rx_mac;
     end
 
     // Beat timing: one cycle after the word that completes it, the eop
-    // beat one more for its verdict, and at most one cycle of queueing
+    // beat one more for its verdict, and at most one cycle of queueing. A
+    // beat held behind the one ahead of it leaves right after that one,
+    // which covers the verdict waits that back-to-back frames add up.
     if (!frame.aborted) begin
       for (int beat = 0; beat < beats; beat++) begin
         int last_pos;
         longint unsigned ready;
         longint unsigned latest;
+        longint unsigned previous;
+        previous = (beat == 0) ? seen.hdr_cycle : seen.beat_cycle[beat-1];
         if (beat == beats - 1) begin
           last_pos = end_pos > mtu ? mtu : end_pos;
           ready = frame.pos_cycle[last_pos];
@@ -482,7 +538,8 @@ module tb_rx_mac;
           ready = frame.pos_cycle[last_pos];
           latest = ready + 2 + frame.shared_start;
         end
-        if (seen.beat_cycle[beat] <= ready || seen.beat_cycle[beat] > latest) begin
+        if (seen.beat_cycle[beat] <= ready ||
+            (seen.beat_cycle[beat] > latest && seen.beat_cycle[beat] != previous + 1)) begin
           fail($sformatf(
                "%s beat %0d at %0d cycles after its word",
                name,
@@ -620,6 +677,9 @@ module tb_rx_mac;
       end
       if (!frames[index].sent) begin
         fail($sformatf("frame %0d never sent", index));
+      end else if (frames[index].ignored) begin
+        count_ignored++;
+        passed++;
       end else if (frames[index].dropped) begin
         count_dropped++;
         passed++;
@@ -627,7 +687,11 @@ module tb_rx_mac;
         fail($sformatf("frame %0d missing at the output", index));
       end else begin
         check_frame(frames[index], seen_frames[seen_index], seen_events[seen_index]);
+        last_beat_cycle = seen_frames[seen_index].beat_cycle[$];
         seen_index++;
+        if (frames[index].cuts >= 0) begin
+          count_inside[frames[index].lane8]++;
+        end
       end
     end
     if (seen_index != seen_frames.size() || seen_index != seen_events.size()) begin
@@ -775,6 +839,42 @@ module tb_rx_mac;
     end
   endtask
 
+  // Frames cut by the /S/ of the next one in lane 0 or 8, after any number
+  // of words, and nested with a frame that has no byte of its own
+  task automatic test_start_inside(tg_speed_e speed, int mtu);
+    set_speed(speed);
+    cfg.mtu = LEN_W'(mtu);
+    repeat (30) step_cycle();
+    for (int trial = 0; trial < 160; trial++) begin
+      tb_frame outer;
+      tb_frame inner;
+      int inner_length;
+      int cut;
+      case ($urandom % 4)
+        0: inner_length = $urandom % 8;
+        1: inner_length = 8 + $urandom % 56;
+        default: inner_length = 64 + $urandom % 240;
+      endcase
+      inner = make_frame(inner_length,
+                         (inner_length >= 64 && ($urandom % 6) == 0) ? FAULT_FCS : FAULT_NONE, 0);
+      if ((trial % 5) == 0) begin
+        tb_frame empty;
+        empty = make_frame(0, FAULT_START_INSIDE, 0);
+        empty.fault_pos = 0;
+        empty.next_frame = inner;
+        inner = empty;
+      end
+      cut = 8 * ($urandom % 24);
+      outer = make_frame(cut, FAULT_START_INSIDE, 4 + $urandom % 16);
+      outer.fault_pos = cut;
+      outer.next_frame = inner;
+      queue_frame(outer);
+    end
+    run_stream(0, 0);
+    check_all();
+    cfg.mtu = LEN_W'(MTU_MAX);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -804,6 +904,9 @@ module tb_rx_mac;
     count_rollover = 0;
     count_rollover_lane8 = 0;
     count_release_start = 0;
+    count_inside = '{0, 0};
+    count_ignored = 0;
+    last_beat_cycle = 0;
     release_at_start = 1'b0;
     cfg_change_every = 0;
     clock_sec = 64'd1000;
@@ -844,6 +947,9 @@ module tb_rx_mac;
     test_end_lanes(SPEED_10G);
     test_errors(SPEED_25G);
     test_errors(SPEED_10G);
+    test_start_inside(SPEED_25G, MTU_MAX);
+    test_start_inside(SPEED_10G, MTU_MAX);
+    test_start_inside(SPEED_25G, 100);
     test_oversize(SPEED_25G);
     test_oversize(SPEED_10G);
     test_stamp_rollover(SPEED_25G);
@@ -861,10 +967,13 @@ module tb_rx_mac;
              count_dropped, count_shared, count_empty_eop, count_lane8, count_lane0);
     $display("rx_mac: stamps across a second %0d, of them lane 8 with compensation %0d",
              count_rollover, count_rollover_lane8);
+    $display("rx_mac: started by a /S/ inside a frame in lane 0 %0d, lane 8 %0d, none %0d",
+             count_inside[0], count_inside[1], count_ignored);
     check(
         count_good > 0 && count_fcs > 0 && count_runt > 0 && count_oversize > 0 &&
           count_code > 0 && count_aborted > 0 && count_dropped > 0 && count_shared > 0 &&
-          count_empty_eop > 0 && count_lane8 > 0 && count_lane0 > 0 && count_rollover_lane8 > 0 && count_release_start > 0,
+          count_empty_eop > 0 && count_lane8 > 0 && count_lane0 > 0 && count_rollover_lane8 > 0 && count_release_start > 0 &&
+          count_inside[0] > 0 && count_inside[1] > 0 && count_ignored > 0,
         "some outcome was never reached");
     $display("rx_mac: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
