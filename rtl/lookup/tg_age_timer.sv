@@ -1,4 +1,5 @@
-// Aging clock, one sweep slot every 16 x period cycles and 4,096 slots a pass
+// Aging clock, one sweep slot every 16 x period cycles and 4,096 slots a pass.
+// A held tick leaves the slot where it is, so the next tick falls due for it.
 module tg_age_timer
   import tg_lookup_pkg::*;
 (
@@ -7,6 +8,7 @@ module tg_age_timer
 
     input logic timer_enable,
     input logic [31:0] timer_period,
+    input logic timer_hold,
     output logic timer_tick,
     output logic [AGE_SLOT_W-1:0] timer_slot
 );
@@ -38,7 +40,7 @@ module tg_age_timer
           count_q <= timer_tick ? '0 : count_q + 32'd1;
         end
       end
-      if (timer_tick) begin
+      if (timer_tick && !timer_hold) begin
         timer_slot <= timer_slot + AGE_SLOT_W'(1);
       end
     end

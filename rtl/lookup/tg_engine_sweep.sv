@@ -45,25 +45,33 @@ module tg_engine_sweep
   // Aging clock and the visits it owes. Ticks that arrive while the engine is
   // busy are counted, up to 15, rather than overwritten, so a long command
   // does not skip a row. Owed visits are consecutive slots from age_next_q.
+  // A visit that finds 15 owed holds the timer's slot, so the sweep is only
+  // delayed and the next tick owes the same slot again.
   localparam int unsigned OWED_W = 4;
 
   logic age_tick;
   logic [AGE_SLOT_W-1:0] age_tick_slot;
+  logic age_visit;
+  logic age_hold;
   logic age_add;
   logic age_take;
   logic [OWED_W-1:0] age_owed_q;
   logic [AGE_SLOT_W-1:0] age_next_q;
+
+  assign age_visit = (age_tick_slot < AGE_SLOT_W'(AGE_SLOTS));
+  assign age_hold  = age_visit && (&age_owed_q);
 
   tg_age_timer u_age_timer (
       .clk(clk),
       .rst_n(rst_n),
       .timer_enable(init_done),
       .timer_period(global_aging_period),
+      .timer_hold(age_hold),
       .timer_tick(age_tick),
       .timer_slot(age_tick_slot)
   );
 
-  assign age_add  = age_tick && (age_tick_slot < AGE_SLOT_W'(AGE_SLOTS)) && !(&age_owed_q);
+  assign age_add  = age_tick && age_visit && !(&age_owed_q);
   assign age_take = front_sweep_grant && (age_owed_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin

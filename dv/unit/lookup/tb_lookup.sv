@@ -1358,6 +1358,98 @@ module tb_lookup;
     close_test("aging");
   endtask
 
+  // Aging must only be delayed by a long command. AGING_PERIOD 1 ticks every
+  // 16 cycles, and aging has been off since reset, so the sweep starts at slot
+  // 0. A flush started at slot 100 keeps the engine busy for several hundred
+  // ticks, of which 15 are kept, so the sweep must go on from slot 115. An
+  // entry inserted after the flush at slot s is then deleted at its second
+  // visit, a pass plus (s - 115) x 16 cycles after the flush ends. At one
+  // moment the entries of slots 300 to 600 must be gone and those of slots
+  // 850 to 1,200, visited only once, must remain.
+  task automatic test_aging_busy();
+    localparam longint PASS_CYCLES = 65536;
+    localparam longint TICK_CYCLES = 16;
+    localparam longint STASH_INDEX = 2 * 1280 * 4;
+    localparam longint STASH_SLOT = 2 * 1280;
+    localparam longint FLUSH_SLOT = 100;
+    localparam longint RESUME_SLOT = FLUSH_SLOT + 15;
+    localparam longint GONE_FIRST = 300;
+    localparam longint GONE_LAST = 600;
+    localparam longint KEPT_FIRST = 850;
+    localparam longint KEPT_LAST = 1200;
+    localparam longint MARGIN_SLOTS = 50;
+    localparam int unsigned ENTRIES = 160;
+    tg_tbl_rsp_t rsp;
+    longint start;
+    longint flush_done;
+    longint check_at;
+    logic [47:0] macs[$];
+    longint slots[$];
+    longint index_found;
+    longint inserted[$];
+    int unsigned gone_count;
+    int unsigned kept_count;
+
+    @(negedge clk);
+    global_cfg.aging_period = 32'd1;
+    start = cycle_q;
+    while (cycle_q < start + FLUSH_SLOT * TICK_CYCLES) @(posedge clk);
+    tbl_cmd(TBL_OP_FLUSH_DYNAMIC, TBL_UC, '0, '0, '0, '0, 0, 0, 0, rsp);
+    flush_done = cycle_q;
+    if (rsp.status != TBL_OK) fail("flush refused");
+    if (flush_done - start < (RESUME_SLOT + 100) * TICK_CYCLES) begin
+      fail($sformatf("flush took %0d cycles, too few to drop ticks", flush_done - start));
+    end
+
+    // Keys from a fixed sequence, which leaves the random stream of the
+    // later tests as it was
+    for (int unsigned index = 0; index < ENTRIES; index++) begin
+      logic [47:0] mac;
+      mac = {16'h02A6, 32'(index * 32'h9E37_79B1)};
+      tbl_cmd(TBL_OP_INSERT, TBL_UC, 12'd1, mac, '0, '0, index % NUM_PORTS, 0, 0, rsp);
+      if (rsp.status != TBL_OK) fail($sformatf("insert of %h: %s", mac, rsp.status.name()));
+      macs.push_back(mac);
+      index_found = longint'(rsp.index);
+      slots.push_back(
+          (index_found >= STASH_INDEX) ? STASH_SLOT + index_found - STASH_INDEX : index_found / 4);
+      inserted.push_back(cycle_q);
+    end
+
+    // Entries visited once first, as the lookups take time
+    check_at = flush_done + PASS_CYCLES + (GONE_LAST + MARGIN_SLOTS - RESUME_SLOT) * TICK_CYCLES;
+    while (cycle_q < check_at) @(posedge clk);
+    gone_count = 0;
+    kept_count = 0;
+    foreach (macs[index]) begin
+      if (slots[index] >= KEPT_FIRST && slots[index] <= KEPT_LAST) begin
+        tbl_cmd(TBL_OP_LOOKUP, TBL_UC, 12'd1, macs[index], '0, '0, 0, 0, 0, rsp);
+        if (rsp.status != TBL_OK) begin
+          fail($sformatf("entry of slot %0d aged after one visit", slots[index]));
+        end
+        kept_count++;
+      end
+    end
+    foreach (macs[index]) begin
+      longint first_visit;
+      first_visit = flush_done + (slots[index] - RESUME_SLOT) * TICK_CYCLES;
+      if (slots[index] >= GONE_FIRST && slots[index] <= GONE_LAST &&
+          inserted[index] + MARGIN_SLOTS * TICK_CYCLES < first_visit) begin
+        tbl_cmd(TBL_OP_LOOKUP, TBL_UC, 12'd1, macs[index], '0, '0, 0, 0, 0, rsp);
+        if (rsp.status != TBL_NOT_FOUND) begin
+          fail($sformatf("entry of slot %0d not aged after two visits", slots[index]));
+        end
+        gone_count++;
+      end
+    end
+    $display("  aging behind a flush: %0d entries checked gone, %0d kept", gone_count, kept_count);
+    if (gone_count < 4 || kept_count < 4) fail("too few entries in the checked slots");
+
+    global_cfg.aging_period = 32'd0;
+    tbl_cmd(TBL_OP_FLUSH_DYNAMIC, TBL_UC, '0, '0, '0, '0, 0, 0, 0, rsp);
+    if (rsp.status != TBL_OK) fail("flush refused");
+    close_test("aging behind a flush");
+  endtask
+
   // An idle address must still age out while every other port keeps the
   // learn queue full of new addresses
   task automatic test_aging_under_learning();
@@ -1760,6 +1852,7 @@ module tb_lookup;
     end
 
     test_init();
+    test_aging_busy();
     test_forwarding();
     test_uc_fill();
     test_mc_fill();
