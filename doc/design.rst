@@ -144,6 +144,19 @@ output queue loads its two free slots past the tail in every cycle, enabled by
 its count alone, and the late write strobes of the decode move only its
 pointers, count and flags.
 
+A /S/ inside a frame ends that frame with a code error and starts the next
+one. A word then holds one end and one start, as it does when /T/ in lanes 0
+to 7 is followed by /S/ in lane 8, so the output queue takes the cut frame's
+end beat and the new header in the same cycle. A lane-0 start also brings
+eight frame bytes, so its word carries the cut frame's last CRC operation and
+the new frame's first one together. The FCS check gives the verdict of the cut
+frame and restarts its CRC from the upper half of that word. There is no room
+for a third frame, so a lane-0 /S/ inside a frame starts nothing when lanes 8
+to 15 hold an end (the new frame would be shorter than eight bytes), and a
+lane-8 /S/ wins over a lane-0 /S/ of the same word, whose frame would have no
+byte. The new header waits in the queue behind the cut frame's end beat and
+its verdict, so it leaves up to two cycles later than after a gap.
+
 Parser and table copies
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -266,7 +279,12 @@ the CPU port.
 
 The sweep timer counts the visits that fall due while the engine is busy, up
 to 15, so a long command delays the sweep but does not make it skip a row.
-Learning delays a visit only by the drain of the pipeline.
+A tick that finds 15 visits owed is dropped and holds the timer's slot, so
+the next tick owes that same slot. A flush of about 8,300 cycles at
+``AGING_PERIOD`` 1 that finds the sweep at slot 100, for example, leaves
+slots 100 to 114 owed, and the first tick after them owes slot 115. The rest
+of that pass comes about 500 ticks late. Learning delays a visit only by the
+drain of the pipeline.
 
 Buffer manager
 --------------
