@@ -25,6 +25,7 @@ module tg_rx_mac_chk
     input logic [QUEUE_DEPTH-1:0] queue_pending,
     input logic crc_op_valid,
     input logic crc_op_last,
+    input logic crc_op_restart,
     input logic [NBYTES_W-1:0] crc_op_nbytes,
     input logic [$clog2(FRAME_CFG_DEPTH+1)-1:0] frame_cfg_count,
     input logic frame_cfg_push,
@@ -111,6 +112,11 @@ module tg_rx_mac_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (crc_op_valid && !crc_op_last) |-> (crc_op_nbytes == 5'd16 || crc_op_nbytes == 5'd8));
 
+  // A CRC restart comes only with the end of the frame before
+  a_crc_restart_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (crc_op_valid && crc_op_restart) |-> crc_op_last);
+
   // One reason per frame event
   a_event_one_reason :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -141,6 +147,7 @@ bind tg_rx_mac tg_rx_mac_chk #(
     .queue_pending(u_out_queue.pending_q),
     .crc_op_valid(u_fcs_check.op_valid_q),
     .crc_op_last(u_fcs_check.op_last_q),
+    .crc_op_restart(u_fcs_check.op_restart_q),
     .crc_op_nbytes(u_fcs_check.op_nbytes_q),
     .frame_cfg_count(frame_cfg_count_q),
     .frame_cfg_push(frame_cfg_push),
