@@ -300,8 +300,14 @@ FCS that applies. The drops of its forwarding decision (``CNT_DROP_VLAN``,
 ``CNT_DROP_ADMISSION``, ``CNT_DROP_CPU_LIMIT``) are counted at the decision,
 also for a frame that later proves bad.
 
-A /S/ inside a frame ends that frame with a code error and starts a new one. A
-control character other than /T/ and /E/ ends the frame there with a code
+A /S/ inside a frame ends that frame with a code error and starts a new one,
+which is received, stamped and counted as a frame that starts after a gap. It
+may be decided later than `Fast path`_ gives, and so may frames that follow it
+closely. A /S/ in lane 0 inside a frame starts nothing when a control
+character other than /E/ follows in lanes 8 to 15 of its word, and of a word
+with /S/ in both lane 0 and lane 8 only the lane-8 /S/ starts a frame. In both
+cases the open frame ends at lane 0 with a code error. Any other control
+character than /T/ and /E/ inside a frame ends the frame there with a code
 error. /E/ does not end a frame and counts as one of its bytes. The receive MAC
 takes any gap that puts /S/ in lane 0 or lane 8.
 
@@ -910,7 +916,7 @@ The aging sweep visits the unicast table row by row. It ticks every 16 x
 entry index: slots 0 to 1,279 are the buckets of way 0, slots 1,280 to 2,559
 those of way 1, slots 2,560 to 2,567 the stash entries, and slots 2,568 to
 4,095 visit nothing. A whole pass therefore takes ``AGING_PERIOD`` x 65,536
-cycles. The slot of an entry is its index divided by 4 for the buckets and
+cycles when no tick is lost. The slot of an entry is its index divided by 4 for the buckets and
 2,560 plus the stash slot for the stash (see `Format and capacity`_). A visit
 is made after any table command that is waiting but ahead of learn requests,
 once the learn requests already started are in every copy. Visits that fall
