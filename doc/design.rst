@@ -345,6 +345,13 @@ Page accounting
 A stored frame starts on a fresh page and takes one header word plus one word
 per 16 bytes, so a frame of L bytes takes ceil((L + 16) / 256) pages.
 
+A lane-8 frame whose /T/ falls in lane 0 ends with an empty end beat. The
+writer stores no word for that beat and marks the word before it as the end,
+because a stored empty word would need a page more than admission reserved
+whenever L + 16 is a multiple of 256. A read stream that has already sent the
+word before it, not knowing it was the last, sends the empty end beat itself
+without a RAM read.
+
 .. list-table::
    :header-rows: 1
 

@@ -101,6 +101,7 @@ module tg_transfer_chk
   logic [WORD_CNT_W-1:0] frame_mtu_words_q[NUM_XPORTS][SLOTS];
   logic [SLOTS-1:0] frame_fast_q[NUM_XPORTS];
   logic [SLOTS-1:0] frame_ended_q[NUM_XPORTS];
+  logic [SLOTS-1:0] frame_empty_end_q[NUM_XPORTS];
   logic [SLOTS-1:0] frame_class_q[NUM_XPORTS];
   logic [SLOTS-1:0] frame_known_q[NUM_XPORTS];
   logic [SLOT_W-1:0] slot_q[NUM_XPORTS];
@@ -131,6 +132,7 @@ module tg_transfer_chk
         decided_q[port] <= 1'b1;
         frame_known_q[port] <= '0;
         frame_ended_q[port] <= '1;
+        frame_empty_end_q[port] <= '0;
       end
     end else begin
       for (int port = 0; port < NUM_XPORTS; port++) begin
@@ -149,11 +151,14 @@ module tg_transfer_chk
               WORD_CNT_W'(((LEN_W + 1)'(ibm_rx_cfg[port].mtu) + (LEN_W + 1)'(31)) >> 4);
           frame_fast_q[port][header_slot[port]] <= ibm_rx_cfg[port].speed == SPEED_25G;
           frame_ended_q[port][header_slot[port]] <= 1'b0;
+          frame_empty_end_q[port][header_slot[port]] <= 1'b0;
           frame_class_q[port][header_slot[port]] <= 1'b0;
           frame_known_q[port][header_slot[port]] <= 1'b1;
         end else if (ibm_rx_valid[port] && !frame_ended_q[port][slot_q[port]]) begin
           frame_words_q[port][slot_q[port]] <= frame_words_q[port][slot_q[port]] + 1'b1;
           frame_ended_q[port][slot_q[port]] <= ibm_rx_beat[port].eop;
+          frame_empty_end_q[port][slot_q[port]] <= ibm_rx_beat[port].eop &&
+              !ibm_rx_beat[port].sop && (ibm_rx_beat[port].nbytes == '0);
         end
         if (ibm_fwd[port].valid && !decided_q[port]) begin
           frame_class_q[port][slot_q[port]] <= ibm_fwd[port].mc_class;
@@ -270,6 +275,8 @@ module tg_transfer_chk
     logic transfer_known_q;
     logic [WORD_CNT_W-1:0] kept_words_q;
     logic kept_ended_q;
+    logic kept_empty_end_q;
+    logic expect_empty_end;
     logic record_kept;
     logic [WORD_CNT_W-1:0] expect_words;
     logic expect_known;
@@ -308,6 +315,8 @@ module tg_transfer_chk
         kept_words_q;
     assign expect_known = transfer_known_q &&
         (record_kept ? frame_ended_q[transfer_port_q][transfer_slot_q] : kept_ended_q);
+    assign expect_empty_end = record_kept ?
+        frame_empty_end_q[transfer_port_q][transfer_slot_q] : kept_empty_end_q;
 
     assign record_busy[egress] = in_transfer_q && transfer_known_q;
     assign record_busy_port[egress] = transfer_port_q;
@@ -326,6 +335,7 @@ module tg_transfer_chk
         transfer_known_q <= 1'b0;
         kept_words_q <= '0;
         kept_ended_q <= 1'b0;
+        kept_empty_end_q <= 1'b0;
         for (int port = 0; port < NUM_XPORTS; port++) begin
           last_valid_q[port] <= '{1'b0, 1'b0};
           last_seq_q[port]   <= '{'0, '0};
@@ -334,6 +344,7 @@ module tg_transfer_chk
         if (record_kept) begin
           kept_words_q <= frame_words_q[transfer_port_q][transfer_slot_q];
           kept_ended_q <= frame_ended_q[transfer_port_q][transfer_slot_q];
+          kept_empty_end_q <= frame_empty_end_q[transfer_port_q][transfer_slot_q];
         end
         if (beat.valid) begin
           if (beat.beat.hdr) begin
@@ -345,6 +356,7 @@ module tg_transfer_chk
             transfer_known_q <= found;
             kept_words_q <= frame_words_q[source_ok?source : '0][found_slot];
             kept_ended_q <= frame_ended_q[source_ok?source : '0][found_slot];
+            kept_empty_end_q <= frame_empty_end_q[source_ok?source : '0][found_slot];
             if (found) begin
               last_seq_q[source][found_class]   <= found_seq;
               last_valid_q[source][found_class] <= 1'b1;
@@ -365,7 +377,8 @@ module tg_transfer_chk
     a_grant_free_egress :
     assert property (@(posedge clk) disable iff (!rst_n) granted[egress] |-> grant_allowed[egress]);
 
-    // Whole frames
+    // Whole frames. A copy read from the buffer may end on the word before an
+    // empty end beat, which the buffer does not store.
     a_header_starts_transfer :
     assert property (@(posedge clk) disable iff (!rst_n)
         beat.valid && beat.beat.hdr |-> !in_transfer_q && source_ok);
@@ -375,7 +388,8 @@ module tg_transfer_chk
     a_transfer_word_count :
     assert property (@(posedge clk) disable iff (!rst_n)
         beat.valid && !beat.beat.hdr && beat.beat.eop |->
-        expect_known && transfer_words_q + 1'b1 == expect_words);
+        expect_known && ((transfer_words_q + 1'b1 == expect_words) ||
+        (expect_empty_end && (transfer_words_q + WORD_CNT_W'(2) == expect_words))));
     a_transfer_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
         beat.valid && !beat.beat.hdr && expect_known &&

@@ -178,6 +178,7 @@ module tg_ibm_reader
   tg_ibm_frame_state_t issue_state;
   // verilator lint_on UNUSEDSIGNAL
   tg_beat_t issue_beat;
+  logic issue_blank;
 
   // The issue test reads only the word count of each stream's frame
   // verilator lint_off UNUSEDSIGNAL
@@ -185,19 +186,23 @@ module tg_ibm_reader
     for (int stream = 0; stream < READ_STREAMS; stream++) begin
       tg_ibm_frame_state_t state;
       logic [WORD_CNT_W-1:0] word;
+      logic [WORD_CNT_W-1:0] left;
       logic [PREFETCH_COUNT_W:0] used;
       state = frame_state[stream_frame_q[stream]];
       word = stream_word_q[stream];
       used = (PREFETCH_COUNT_W + 1)'(fifo_count[stream]) +
           (PREFETCH_COUNT_W + 1)'(fifo_push[stream]);
+      // A complete frame whose last word went out before its end was known
+      // still owes the empty end beat
+      left = (word == state.words) ? WORD_CNT_W'(1) : state.words - word;
       issue_ready[stream] = stream_active_q[stream] && !stream_empty_q[stream] &&
-          !stream_issued_last_q[stream] && (word < state.words) &&
+          !stream_issued_last_q[stream] && ((word < state.words) || state.complete) &&
           (used < (PREFETCH_COUNT_W + 1)'(PREFETCH_DEPTH)) &&
           !(bank_write_valid && (word[BANK_W-1:0] == bank_write_bank));
       // Every word left to read of a whole frame has room in the prefetch FIFO
       reads_fit[stream] = state.complete && (word <= state.words) &&
-          ((state.words - word) <= WORD_CNT_W'(PREFETCH_DEPTH)) &&
-          (WORD_CNT_W'(used) + (state.words - word) <= WORD_CNT_W'(PREFETCH_DEPTH));
+          (left <= WORD_CNT_W'(PREFETCH_DEPTH)) &&
+          (WORD_CNT_W'(used) + left <= WORD_CNT_W'(PREFETCH_DEPTH));
     end
   end
   // verilator lint_on UNUSEDSIGNAL
@@ -227,16 +232,21 @@ module tg_ibm_reader
     end
   end
 
+  // The empty end beat reads nothing, because the page after the last may
+  // already belong to another frame
+  assign issue_blank = issue_word == issue_state.words;
+
   always_comb begin
     issue_beat = '0;
     issue_beat.hdr = issue_word == '0;
     issue_beat.sop = issue_word == WORD_CNT_W'(1);
-    issue_beat.eop = issue_state.complete && (issue_word == issue_state.words - WORD_CNT_W'(1));
+    issue_beat.eop = issue_blank ||
+        (issue_state.complete && (issue_word == issue_state.words - WORD_CNT_W'(1)));
     issue_beat.err = issue_beat.eop && issue_state.bad;
-    issue_beat.nbytes = issue_beat.eop ? issue_state.nbytes : NBYTES_W'(LANES);
+    issue_beat.nbytes = issue_blank ? '0 : issue_beat.eop ? issue_state.nbytes : NBYTES_W'(LANES);
   end
 
-  assign read_valid = issue_any;
+  assign read_valid = issue_any && !issue_blank;
   assign read_addr  = {issue_page, issue_word[PAGE_OFFSET_W-1:0]};
   assign read_frame = issue_frame;
   assign read_word  = issue_word;

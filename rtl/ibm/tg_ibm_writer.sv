@@ -142,6 +142,7 @@ module tg_ibm_writer
   // verilator lint_on UNUSEDSIGNAL
   logic rx_header;
   logic rx_data;
+  logic rx_empty_end;
   logic admit;
   logic page_needed;
   logic page_missing;
@@ -163,10 +164,16 @@ module tg_ibm_writer
     assign admit = free_init_done && !in_reset && (NEED_W'(free_count) >= mtu_pages);
   end
 
-  assign page_needed = rx_data && current_admitted_q && !current_truncated_q &&
+  // An empty end beat (a lane-8 frame whose /T/ falls in lane 0) takes no
+  // word, and the word before becomes the end. Stored, it would need a page
+  // beyond the ceil((L + 16) / 256) that admission reserves.
+  assign rx_empty_end = rx_beat.eop && !rx_beat.sop && (rx_beat.nbytes == '0);
+
+  assign page_needed = rx_data && current_admitted_q && !current_truncated_q && !rx_empty_end &&
       (current_word_q[PAGE_OFFSET_W-1:0] == '0);
   assign page_missing = page_needed && (free_count == '0);
-  assign data_write = rx_data && current_admitted_q && !current_truncated_q && !page_missing;
+  assign data_write = rx_data && current_admitted_q && !current_truncated_q && !page_missing &&
+      !rx_empty_end;
   assign free_pop = (rx_header && admit) || (page_needed && !page_missing);
 
   // Receive speed rise. Copies whose read began at 10G have a prefill worked
@@ -499,8 +506,8 @@ module tg_ibm_writer
       if (rx_beat_valid) begin
         commit_err_q <= rx_beat.err || current_truncated_q || page_missing;
         commit_link_from_q <= current_page_q;
-        commit_nbytes_q <= (current_truncated_q || page_missing) ? NBYTES_W'(LANES) :
-            rx_beat.nbytes;
+        commit_nbytes_q <= (current_truncated_q || page_missing || rx_empty_end) ?
+            NBYTES_W'(LANES) : rx_beat.nbytes;
         if (rx_header) begin
           commit_frame_q  <= free_head_page;
           commit_page_q   <= free_head_page;

@@ -4,6 +4,8 @@ class tb_ibm_frame;
   int len;
   bit bad;
   bit speed25;
+  // Ends with an empty end beat, as a lane-8 frame whose /T/ is in lane 0
+  bit empty_end;
   bit cut_through;
   int mtu;
 
@@ -46,6 +48,7 @@ class tb_ibm_frame;
     final_cycle = -1;
     flush_cycle = -1;
     launch_cycle = -1;
+    empty_end = 1'b0;
   endfunction
 
   // Copies that go through the buffer

@@ -147,6 +147,12 @@ module tb_ibm_port #(
   int fwd_first_cycle;
   int fwd_final_cycle;
   bit final_pending;
+  // Share of frames of a whole number of words that end with an empty beat
+  int percent_empty_end;
+  // Stored copies of such frames that ended on the word before, or with the
+  // empty beat because that word had been read before the end arrived
+  int count_folded_ends;
+  int count_empty_ends;
 
   // Port reset and egress disables
   int reset_until;
@@ -336,8 +342,21 @@ module tb_ibm_port #(
     bit err_seen;
     bit expect_err;
     tg_beat_t beat;
+    tg_beat_t expect_beats[$];
+    tg_beat_t end_beat;
     int klass;
     bypass  = stream_bypass[stream];
+    // A stored copy of a frame with an empty end beat may end on the word
+    // before it instead
+    expect_beats = frame.beats;
+    if (!bypass && frame.empty_end && stream_beats[stream].size() == frame.beats.size() - 1) begin
+      end_beat = expect_beats.pop_back();
+      expect_beats[expect_beats.size()-1].eop = 1'b1;
+      expect_beats[expect_beats.size()-1].err = end_beat.err;
+      count_folded_ends++;
+    end else if (!bypass && frame.empty_end) begin
+      count_empty_ends++;
+    end
     queued  = frame.queued_map();
     stomped = frame.stomp_map();
     check(!frame.delivered[port], $sformatf("frame %0d copy to %0d twice", frame.id, port));
@@ -349,7 +368,7 @@ module tb_ibm_port #(
       check(queued[port] && frame.admitted && !(port == CPU_PORT && frame.cpu_limit_drop),
             $sformatf("frame %0d copy to %0d not expected from the buffer", frame.id, port));
     end
-    check(stream_beats[stream].size() == frame.beats.size(), $sformatf(
+    check(stream_beats[stream].size() == expect_beats.size(), $sformatf(
           "frame %0d copy to %0d has %0d beats, sent %0d",
           frame.id,
           port,
@@ -358,13 +377,16 @@ module tb_ibm_port #(
           ));
     err_seen = 1'b0;
     for (
-        int index = 0; index < stream_beats[stream].size() && index < frame.beats.size(); index++
+        int index = 0; index < stream_beats[stream].size() && index < expect_beats.size(); index++
     ) begin
       beat = stream_beats[stream][index];
+      // An empty end beat carries no data
       check(
-          beat.hdr == frame.beats[index].hdr && beat.sop == frame.beats[index].sop &&
-            beat.eop == frame.beats[index].eop && beat.data == frame.beats[index].data &&
-            (!beat.eop || beat.nbytes == frame.beats[index].nbytes),
+          beat.hdr == expect_beats[index].hdr && beat.sop == expect_beats[index].sop &&
+            beat.eop == expect_beats[index].eop &&
+            (beat.data == expect_beats[index].data ||
+             (beat.eop && expect_beats[index].nbytes == '0)) &&
+            (!beat.eop || beat.nbytes == expect_beats[index].nbytes),
           $sformatf("frame %0d copy to %0d beat %0d differs", frame.id, port, index));
       if (!beat.eop) begin
         check(!beat.err, $sformatf("frame %0d err before the end", frame.id));
@@ -650,6 +672,7 @@ module tb_ibm_port #(
         beat.data = {rnd(), rnd(), rnd(), rnd()};
         send_beat(beat);
         tx_frame.bad = 1'b1;
+        tx_frame.empty_end = 1'b0;
         end_frame();
       end else if (tx_credit >= 4125) begin
         tx_credit -= 4125;
@@ -727,7 +750,10 @@ module tb_ibm_port #(
     // must always be admitted
     tx_frame.admitted = CPU_INSTANCE ? 1'b1 : init_done && !in_reset &&
         (int'(free_pages) >= (int'(cfg.mtu) + 16 + 255) / 256);
-    tx_beats = (tx_frame.len + 15) / 16;
+    if (percent_empty_end > 0 && tx_frame.len % 16 == 0 && chance(percent_empty_end)) begin
+      tx_frame.empty_end = 1'b1;
+    end
+    tx_beats = (tx_frame.len + 15) / 16 + int'(tx_frame.empty_end);
     tx_index = 0;
     tx_credit = 0;
     header = {rnd(), rnd(), rnd(), rnd()};
@@ -967,6 +993,7 @@ module tb_ibm_port #(
     cpu_limit_phase = 1'b0;
     cpu_queue_pages = 0;
     check_drain = 1'b0;
+    percent_empty_end = 0;
     global_cfg.cpu_page_limit = 7'd127;
     for (int port = 0; port < NUM_XPORTS; port++) begin
       egress_fast_map[port] = (port != CPU_PORT) && chance(50);
@@ -1403,6 +1430,84 @@ module tb_ibm_port #(
     check(count_drop_cpu_limit > base_cpu_limit, "CPU limit never reached");
   endtask
 
+  // A frame of exactly the MTU whose end beat is empty, with only the pages
+  // left free that admission reserves for the MTU, is stored and sent whole
+  task automatic phase_exact_mtu(input int mtu);
+    localparam int HELD_EGRESS = 5;
+    localparam int EGRESS = 6;
+    tb_ibm_frame frame;
+    int need;
+    int wait_start;
+    need = (mtu + 16 + 255) / 256;
+    setup_phase($sformatf("exact_mtu_%0d", mtu), 1'b1, 1'b1, mtu);
+    begin_counts();
+    fast_refuse = 1'b1;
+    paused_map[HELD_EGRESS] = 1'b1;
+    for (int index = 0; index < PAGES - need; index++) begin
+      void'(new_frame(64, NUM_XPORTS'(1) << HELD_EGRESS, 1'b0, 1'b0, 1'b0));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    while (tx_queue.size() != 0 || tx_frame != null || final_pending) begin
+      @(posedge clk);
+    end
+    wait_cycles(100);
+    check(free_pages == PAGE_CNT_W'(need), $sformatf(
+          "free pages %0d before the MTU frame, expected %0d", free_pages, need));
+    percent_empty_end = 100;
+    frame = new_frame(mtu, NUM_XPORTS'(1) << EGRESS, 1'b0, 1'b0, 1'b0);
+    tx_queue.push_back(frame);
+    wait_start = cycle;
+    while (!frame.delivered[EGRESS] && cycle - wait_start < 20_000) begin
+      @(posedge clk);
+    end
+    check(frame.admitted && frame.empty_end && frame.delivered[EGRESS], $sformatf(
+          "frame of the MTU %0d with an empty end beat admitted %0d delivered %0d", mtu,
+          frame.admitted, frame.delivered[EGRESS]));
+    paused_map = '0;
+    end_phase();
+  endtask
+
+  // Frames of a whole number of words, most of them with an empty end beat,
+  // read while they are written and after
+  task automatic phase_empty_end(input string name, input bit speed25, input int count);
+    setup_phase(name, speed25, 1'b1, 1518);
+    begin_counts();
+    percent_empty_end = 70;
+    count_folded_ends = 0;
+    count_empty_ends = 0;
+    queue_random(count, 6, 5, 30, 25, 1518);
+    foreach (tx_queue[index]) begin
+      tx_queue[index].len = max_int(64, tx_queue[index].len / 16 * 16);
+    end
+    end_phase();
+    $display("tb_ibm: port %0d phase %s: stored copies with an empty end beat, %0d ended early and %0d late",
+             DUT_PORT, phase_name, count_folded_ends, count_empty_ends);
+    check(count_folded_ends > 0 && count_empty_ends > 0,
+          "stored copies of frames with an empty end beat did not end both ways");
+  endtask
+
+  // The CPU queue limit counts ceil((L + 16) / 256) pages for a frame with
+  // an empty end beat as for any other
+  task automatic phase_cpu_limit_empty_end(input int count);
+    setup_phase("cpu_limit_empty_end", 1'b1, 1'b1, 1518);
+    begin_counts();
+    cpu_limit_phase = 1'b1;
+    percent_empty_end = 100;
+    global_cfg.cpu_page_limit = 7'd6;
+    paused_map[CPU_PORT] = 1'b1;
+    for (int index = 0; index < count; index++) begin
+      void'(new_frame(240 + 256 * rnd_range(0, 2), CPU_BIT, 1'b0, 1'b0, 1'b0));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    while (tx_queue.size() != 0 || tx_frame != null || final_pending) begin
+      @(posedge clk);
+    end
+    wait_cycles(300);
+    paused_map = '0;
+    end_phase();
+    check(count_drop_cpu_limit > base_cpu_limit, "CPU limit never reached");
+  endtask
+
   // Main sequence
   int seed;
   initial begin
@@ -1509,6 +1614,12 @@ module tb_ibm_port #(
       phase_random("resets_25g", 1'b1, 1'b1, 500, 1'b1, 60);
       phase_random("resets_10g", 1'b0, 1'b1, 300, 1'b1, 20);
       phase_random("resets_congested_25g", 1'b1, 1'b1, 300, 1'b1, 5);
+      phase_exact_mtu(240);
+      phase_exact_mtu(1520);
+      phase_exact_mtu(9200);
+      phase_empty_end("empty_end_25g", 1'b1, 300);
+      phase_empty_end("empty_end_10g", 1'b0, 200);
+      phase_cpu_limit_empty_end(20);
     end
     $display("ibm: first results that found the bypass stream held: %0d", count_bypass_held);
     done = 1'b1;
