@@ -384,6 +384,30 @@ would be lost. So a page is freed as soon as it has been written and no
 remaining copy can need it. A frame that went out only through the bypass frees
 its pages almost as fast as they fill.
 
+Pages go back by three routes, and each page of a frame takes exactly one.
+
+* While no copy of the frame is queued, the writer frees the pages behind
+  itself.
+* A copy that leaves its queue for good while the frame has no other
+  reference than the writer is read by its stream alone. This is every
+  unicast copy of a frame without a CPU copy, and the last multicast copy once
+  the others have ended. The queues check the references a cycle after the
+  take and tell the reader, which cannot yet have left the frame's second
+  page. From then on the stream returns a page in the cycle after it issues
+  the read of the next page's first word. The page is free for admission a
+  cycle later, two cycles after that read.
+* When the last reference goes, the queues' page walk frees the first page
+  and the rest, starting where the writer stopped or, after a sole stream,
+  at the last page. The first page names the frame, so no other route frees
+  it.
+
+A page passed by a sole stream goes to the free list ahead of the walk, which
+waits that cycle. A frame read by two streams at once keeps its pages until
+the later one ends. With 9,216-byte frames back to back at 25G to one idle
+egress, each frame is read cut-through by one stream close behind the writer,
+so at the next SOF it still holds its first page and the few pages between
+the stream and the writer.
+
 Queues
 ~~~~~~
 
@@ -2149,8 +2173,9 @@ them matter most.
   admitted frame even takes a second page within 32 steps. A frame is
   admitted from step 10, when the free-list sweep ends, and its sixteenth data
   word, the first on a second page, comes at step 36 at the earliest. So the
-  page links, the walk of the queues over a freed frame's pages and the
-  writer's freeing of pages behind it are never exercised by ``pages``.
+  page links, the walk of the queues over a freed frame's pages, the
+  writer's freeing of pages behind it and a sole stream's freeing of the pages
+  it has read are never exercised by ``pages``.
   They are left to the simulations, where ``tg_page_life_chk`` holds the same
   assertions.
 * A full buffer is reached in the sense that matters for admission. With an

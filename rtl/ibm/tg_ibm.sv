@@ -97,6 +97,10 @@ module tg_ibm
   logic [NUM_XPORTS-1:0] chain_map[READ_STREAMS];
   logic [PAGE_W-1:0] current_frame;
   logic current_refs_one;
+  logic stream_sole_valid;
+  logic [STREAM_W-1:0] stream_sole_stream;
+  logic read_free_valid;
+  logic [PAGE_W-1:0] read_free_page;
   logic [NUM_XPORTS-1:0] voq_busy_map;
   logic [NUM_XPORTS-1:0] mc_queue_uc_map;
   logic [NUM_XPORTS-1:0] mc_queue_mc_map;
@@ -284,6 +288,10 @@ module tg_ibm
       .chain_mc(chain_mc),
       .chain_map(chain_map),
       .stream_chain(stream_chain),
+      .stream_sole_valid(stream_sole_valid),
+      .stream_sole_stream(stream_sole_stream),
+      .read_free_valid(read_free_valid),
+      .read_free_page(read_free_page),
       .voq_busy_map(voq_busy_map),
       .mc_queue_uc_map(mc_queue_uc_map),
       .mc_queue_mc_map(mc_queue_mc_map),
@@ -335,6 +343,10 @@ module tg_ibm
       .ibm_arb_release(ibm_arb_release),
       .stream_free(stream_free),
       .stream_end_event(stream_end_event),
+      .stream_sole_valid(stream_sole_valid),
+      .stream_sole_stream(stream_sole_stream),
+      .read_free_valid(read_free_valid),
+      .read_free_page(read_free_page),
       .chain_want(chain_want),
       .chain_port(chain_port),
       .chain_mc(chain_mc),

@@ -5,7 +5,9 @@
 // dropped one copy a cycle. A stream that has read its frame may take the
 // next head of its queue without a grant, where the arbiter allows it.
 // A frame whose last reference goes away is handed to a page walk that
-// returns its pages to the free list.
+// returns its pages to the free list. A stream that takes a frame nobody else
+// still needs returns the pages it has read itself, and the walk then frees
+// only the first and the last page.
 module tg_ibm_queues
   import tg_pkg::*;
   import tg_ibm_pkg::*;
@@ -51,6 +53,12 @@ module tg_ibm_queues
     input logic [READ_STREAMS-1:0] chain_mc,
     input logic [NUM_XPORTS-1:0] chain_map[READ_STREAMS],
     output tg_ibm_chain_t stream_chain,
+
+    // Streams that alone read their frame, and the pages they have passed
+    output logic stream_sole_valid,
+    output logic [STREAM_W-1:0] stream_sole_stream,
+    input logic read_free_valid,
+    input logic [PAGE_W-1:0] read_free_page,
 
     // Queue state
     output logic [NUM_XPORTS-1:0] voq_busy_map,
@@ -276,6 +284,58 @@ module tg_ibm_queues
   assign take_residual_next = mc_head_residual & ~take_map;
   assign take_pop = take_ok && (!take_mc || (take_residual_next == '0));
   assign take_mc_keep = take_ok && take_mc && (take_residual_next != '0);
+
+  // A copy that leaves the queue for good, with no other reference but the
+  // writer, is read by its stream alone. Copies never gain a reference after
+  // that, so the check can wait a cycle, and the stream frees no page before
+  // its second page is read.
+  logic take_valid_q;
+  logic [PAGE_W-1:0] take_frame_q;
+  logic [STREAM_W-1:0] take_stream_q;
+  logic writer_holds_q;
+  logic [PAGE_W-1:0] writer_frame_q;
+  logic [PAGES-1:0] read_freed_q;
+  logic [REF_W-1:0] take_sole_refs;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_valid_q   <= 1'b0;
+      take_frame_q   <= '0;
+      take_stream_q  <= '0;
+      writer_holds_q <= 1'b0;
+      writer_frame_q <= '0;
+    end else begin
+      take_valid_q <= take_pop;
+      if (take_pop) begin
+        take_frame_q  <= queue_head_q[take_queue];
+        take_stream_q <= stream_chain.valid ? stream_chain.stream : arb_ibm_grant.stream;
+      end
+      if (sof_event.valid) begin
+        writer_holds_q <= 1'b1;
+        writer_frame_q <= sof_event.frame;
+      end else if (release_event.valid) begin
+        writer_holds_q <= 1'b0;
+      end
+    end
+  end
+
+  assign take_sole_refs = (writer_holds_q && (writer_frame_q == take_frame_q)) ? REF_W'(2) :
+      REF_W'(1);
+  assign stream_sole_valid = take_valid_q && (refs_q[take_frame_q] == take_sole_refs);
+  assign stream_sole_stream = take_stream_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_freed_q <= '0;
+    end else begin
+      if (sof_event.valid) begin
+        read_freed_q[sof_event.frame] <= 1'b0;
+      end
+      if (stream_sole_valid) begin
+        read_freed_q[take_frame_q] <= 1'b1;
+      end
+    end
+  end
 
   // Head drops, one copy a cycle
   logic drop_any;
@@ -620,8 +680,12 @@ module tg_ibm_queues
   end
   assign walk_pick_state = frame_state[walk_pick];
 
-  assign free_push = walk_active_q || walk_pick_any;
-  assign free_push_page = walk_active_q ? walk_page_q : walk_pick;
+  // A page passed by a sole stream goes first, and the walk waits a cycle
+  logic walk_go;
+
+  assign walk_go = !read_free_valid;
+  assign free_push = read_free_valid || walk_active_q || walk_pick_any;
+  assign free_push_page = read_free_valid ? read_free_page : walk_active_q ? walk_page_q : walk_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -630,22 +694,26 @@ module tg_ibm_queues
       walk_page_q <= '0;
       walk_last_q <= '0;
     end else begin
-      if (walk_active_q) begin
+      if (walk_go && walk_active_q) begin
         if (walk_page_q == walk_last_q) begin
           walk_active_q <= 1'b0;
         end else begin
           walk_page_q <= page_link[walk_page_q];
         end
-      end else if (walk_pick_any) begin
+      end else if (walk_go && walk_pick_any) begin
         if (walk_pick != walk_pick_state.last) begin
           walk_active_q <= 1'b1;
-          walk_page_q <= walk_pick_state.partial ? walk_pick_state.free_start :
-              page_link[walk_pick];
+          if (read_freed_q[walk_pick]) begin
+            walk_page_q <= walk_pick_state.last;
+          end else begin
+            walk_page_q <= walk_pick_state.partial ? walk_pick_state.free_start :
+                page_link[walk_pick];
+          end
           walk_last_q <= walk_pick_state.last;
         end
       end
       pending_free_q <= (pending_free_q | refs_zero_next) &
-          ~((!walk_active_q && walk_pick_any) ? (PAGES'(1) << walk_pick) : '0);
+          ~((walk_go && !walk_active_q && walk_pick_any) ? (PAGES'(1) << walk_pick) : '0);
     end
   end
 

@@ -7,6 +7,8 @@
 // keeps its egresses and goes on reading without a release. A unicast stream
 // that will not chain tells the arbiter early that it is ending, and a stream
 // granted behind such a copy reads ahead but sends nothing until its go.
+// A stream that alone reads its frame returns each page but the first once it
+// has issued the first read of the next one.
 module tg_ibm_reader
   import tg_pkg::*;
   import tg_ibm_pkg::*;
@@ -53,6 +55,12 @@ module tg_ibm_reader
 
     output logic stream_free,
     output tg_ibm_frame_event_t stream_end_event,
+
+    // Sole readers and the pages they have passed
+    input logic stream_sole_valid,
+    input logic [STREAM_W-1:0] stream_sole_stream,
+    output logic read_free_valid,
+    output logic [PAGE_W-1:0] read_free_page,
 
     // Streams ready for a chained copy, and their egress
     output logic [READ_STREAMS-1:0] chain_want,
@@ -250,6 +258,44 @@ module tg_ibm_reader
   assign read_addr  = {issue_page, issue_word[PAGE_OFFSET_W-1:0]};
   assign read_frame = issue_frame;
   assign read_word  = issue_word;
+
+  // Pages passed by a sole stream, returned a cycle after the read that
+  // leaves them. The first page names the frame and the last one is left to
+  // the page walk, so the read that moves past the first page and an empty
+  // end beat free nothing.
+  logic [READ_STREAMS-1:0] stream_sole_q;
+  logic issue_free;
+  logic read_free_q;
+  logic [PAGE_W-1:0] read_free_page_q;
+
+  assign issue_free = issue_any && stream_sole_q[issue_pick] && !issue_blank &&
+      (issue_word[PAGE_OFFSET_W-1:0] == '0) &&
+      (issue_word[WORD_CNT_W-1:PAGE_OFFSET_W] > (WORD_CNT_W - PAGE_OFFSET_W)'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_sole_q <= '0;
+      read_free_q <= 1'b0;
+      read_free_page_q <= '0;
+    end else begin
+      read_free_q <= issue_free;
+      if (issue_free) begin
+        read_free_page_q <= stream_page_q[issue_pick];
+      end
+      if (stream_start.valid) begin
+        stream_sole_q[stream_start.stream] <= 1'b0;
+      end
+      if (stream_chain.valid) begin
+        stream_sole_q[stream_chain.stream] <= 1'b0;
+      end
+      if (stream_sole_valid) begin
+        stream_sole_q[stream_sole_stream] <= 1'b1;
+      end
+    end
+  end
+
+  assign read_free_valid = read_free_q;
+  assign read_free_page  = read_free_page_q;
 
   // Crossbar input
   logic [READ_STREAMS-1:0] out_ready;

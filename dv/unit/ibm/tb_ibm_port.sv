@@ -126,6 +126,8 @@ module tb_ibm_port #(
   int percent_grant;
   int percent_fast_keep;
   bit fast_refuse;
+  // A multicast grant takes every egress that is ready
+  bit mc_grant_whole;
   // The port's own speed bit as the last clock edge took it
   bit own_fast_seen;
   logic [NUM_XPORTS-1:0] paused_map;
@@ -916,7 +918,8 @@ module tb_ibm_port #(
         if (choice < 0) begin
           subset = '0;
           for (int port = 0; port < NUM_XPORTS; port++) begin
-            if (ibm_arb_req.mc_req[port] && grantable[port] && (subset == '0 || chance(60))) begin
+            if (ibm_arb_req.mc_req[port] && grantable[port] &&
+                (subset == '0 || mc_grant_whole || chance(60))) begin
               subset[port] = 1'b1;
             end
           end
@@ -989,6 +992,7 @@ module tb_ibm_port #(
     percent_grant = 60;
     percent_fast_keep = 85;
     fast_refuse = 1'b0;
+    mc_grant_whole = 1'b0;
     paused_map = '0;
     cpu_limit_phase = 1'b0;
     cpu_queue_pages = 0;
@@ -1508,6 +1512,40 @@ module tb_ibm_port #(
     check(count_drop_cpu_limit > base_cpu_limit, "CPU limit never reached");
   endtask
 
+  // Back-to-back jumbo frames at 25G line rate, each read from the buffer by
+  // one stream to one egress, or to two for a multicast frame, that drains at
+  // about the line rate. A page is free
+  // once written and passed by the only copy that needs it, so every frame
+  // finds the pages of the MTU at its SOF.
+  task automatic phase_jumbo_stored(input int count, input bit multicast);
+    logic [NUM_XPORTS-1:0] map;
+    string kind;
+    kind = multicast ? "multicast" : "unicast";
+    setup_phase({"jumbo_stored_", kind}, 1'b1, 1'b1, MTU_MAX);
+    begin_counts();
+    pace_line_rate = 1'b1;
+    fast_refuse = 1'b1;
+    percent_grant = 100;
+    // Room on both egresses of a multicast stream in 62% of cycles
+    percent_room = multicast ? 79 : 62;
+    mc_grant_whole = 1'b1;
+    egress_fast_map[3] = 1'b1;
+    egress_fast_map[4] = 1'b1;
+    map = multicast ? ((NUM_XPORTS'(1) << 3) | (NUM_XPORTS'(1) << 4)) : (NUM_XPORTS'(1) << 3);
+    for (int index = 0; index < count; index++) begin
+      void'(new_frame(MTU_MAX, map, multicast, 1'b0, 1'b0));
+      tx_queue.push_back(frames[frames.size()-1]);
+    end
+    end_phase();
+    for (int index = checked_frames; index < frames.size(); index++) begin
+      check(frames[index].admitted && frames[index].delivered == map, $sformatf(
+            "stored jumbo %0d admitted %0d delivered %h", index, frames[index].admitted,
+            frames[index].delivered));
+    end
+    check(count_drop_admission == base_admission, $sformatf(
+          "%0d stored jumbo frames refused admission", count_drop_admission - base_admission));
+  endtask
+
   // Main sequence
   int seed;
   initial begin
@@ -1620,6 +1658,8 @@ module tb_ibm_port #(
       phase_empty_end("empty_end_25g", 1'b1, 300);
       phase_empty_end("empty_end_10g", 1'b0, 200);
       phase_cpu_limit_empty_end(20);
+      phase_jumbo_stored(6, 1'b0);
+      phase_jumbo_stored(6, 1'b1);
     end
     $display("ibm: first results that found the bypass stream held: %0d", count_bypass_held);
     done = 1'b1;
