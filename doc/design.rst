@@ -389,8 +389,11 @@ at enqueue while the ingress's CPU queue holds ``CPU_PAGE_LIMIT`` pages or
 more.
 
 Order per ingress, egress and class follows from the queues being FIFOs and
-from three rules. The fast path to an egress needs zero queued copies of the
-same class from that ingress to that egress. A unicast frame goes to the
+from three rules. The fast path to an egress needs zero queued copies from that
+ingress to that egress, of either class. Order alone would only need the
+frame's own class, but the interface's idle rule counts every copy decided
+earlier, so the writer ORs the VOQ map with both maps of the multicast queue.
+A unicast frame goes to the
 multicast queue, behind the flood, while any unicast-class copy for its egress
 (flooded or diverted earlier) is still there. A queued flooded copy waits until
 the unicast queue to its egress is empty.

@@ -228,7 +228,9 @@ module tg_ibm_writer
   assign fwd_first = fwd.valid && current_active_q && !current_first_seen_q;
   assign fwd_final = fwd.valid && fwd.final_decision && current_active_q && !current_final_known_q;
   assign speed_match_map = (current_speed_q == SPEED_25G) ? egress_fast_map : ~egress_fast_map;
-  assign class_busy_map = fwd.mc_class ? mc_queue_mc_map : (voq_busy_map | mc_queue_uc_map);
+
+  // Every queued copy of this ingress keeps its egress busy, whatever its class
+  assign class_busy_map = voq_busy_map | mc_queue_uc_map | mc_queue_mc_map;
   assign fast_map = fwd.port_map & ~CPU_BIT & speed_match_map & egress_enable_map & ~class_busy_map;
   // The bypass is cut-through, so a store-and-forward ingress never asks for it.
   // The arbiter grants only where its speed map of D - 2 gives the egress the

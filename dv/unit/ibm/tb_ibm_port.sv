@@ -740,6 +740,44 @@ module tb_ibm_port #(
     send_beat(beat);
   endtask
 
+  // Egresses for which a good frame of this ingress, decided at least two
+  // cycles ago, still has a copy in a queue. A busy read stream whose first
+  // beat has not come yet may hold any of its egresses, so those are left out.
+  function automatic logic [NUM_XPORTS-1:0] waiting_map();
+    logic [NUM_XPORTS-1:0] map;
+    logic [NUM_XPORTS-1:0] unknown;
+    logic [NUM_XPORTS-1:0] reading;
+    unknown = '0;
+    for (int stream = 0; stream < READ_STREAMS; stream++) begin
+      if (stream_busy[stream] && stream_beats[stream].size() == 0) begin
+        unknown |= stream_map[stream];
+      end
+    end
+    map = '0;
+    foreach (frames[index]) begin
+      tb_ibm_frame frame;
+      frame = frames[index];
+      if (frame.final_cycle >= 0 && frame.final_cycle + 2 <= cycle && frame.admitted &&
+          !frame.bad && frame.flush_cycle < 0) begin
+        reading = '0;
+        for (int stream = 0; stream < READ_STREAMS; stream++) begin
+          if (stream_busy[stream] && stream_beats[stream].size() != 0 &&
+              int'(stream_beats[stream][0].data[31:0]) == frame.id) begin
+            reading |= stream_map[stream];
+          end
+        end
+        for (int port = 0; port < NUM_XPORTS; port++) begin
+          bit stopped;
+          stopped = disabled_since(port, frame.final_cycle);
+          if (frame.queued_map()[port] && !frame.delivered[port] && !reading[port] && !stopped) begin
+            map[port] = 1'b1;
+          end
+        end
+      end
+    end
+    return map & ~unknown & ~CPU_BIT;
+  endfunction
+
   // Model decision at the final result: the CPU VOQ page limit
   function automatic void model_decide(input tb_ibm_frame frame);
     logic [NUM_XPORTS-1:0] queued;
@@ -757,6 +795,7 @@ module tb_ibm_port #(
     logic [NUM_XPORTS-1:0] allowed;
     logic [NUM_XPORTS-1:0] grantable;
     logic [NUM_XPORTS-1:0] subset;
+    logic [NUM_XPORTS-1:0] waiting;
     int stream;
     int free_stream;
     int choice;
@@ -786,6 +825,13 @@ module tb_ibm_port #(
             ibm_arb_fast_req.mc_class == fwd.mc_class,
           "fast request map");
       check(!in_reset, "fast request in reset");
+      // A queued copy of either class keeps its egress busy
+      waiting = waiting_map();
+      check((ibm_arb_fast_req.port_map & waiting) == '0, $sformatf(
+            "fast request to %0h while copies to %0h wait in the queues",
+            ibm_arb_fast_req.port_map,
+            waiting
+            ));
       check(decision_frame != null && decision_frame.cut_through,
             "fast request from a store-and-forward ingress");
       check(decision_frame != null && !decision_frame.rise_hold,
