@@ -443,7 +443,9 @@ line. The reader puts the margin, ``prefill_words``, on the header beat, and
 the egress launches the copy once its FIFO holds that many words or the end
 beat. The margin covers a frame of the ingress MTU, whose length we do not know
 while it is still arriving, at the read rate that is left to the stream in the
-worst case.
+worst case. For a frame from the CPU we take MTU 9,216 instead, whatever the
+CPU port's ``PORT_MTU``, because the inject header allows up to 9,212 bytes
+plus the FCS and admission of CPU frames does not look at the MTU.
 
 That rate follows from the crossbar input, which takes one beat a cycle. The
 bypass goes first and takes at most 68% of the cycles at a 25G ingress (65-byte

@@ -155,8 +155,14 @@ module tg_ibm_writer
   assign mtu_sum   = (LEN_W + 1)'(cfg.mtu) + (LEN_W + 1)'(16 + 255);
   assign mtu_pages = NEED_W'(mtu_sum >> 8);
 
-  // A frame of the MTU takes ceil(MTU / 16) words plus its header
-  assign mtu_words = WORD_CNT_W'(((LEN_W + 1)'(cfg.mtu) + (LEN_W + 1)'(31)) >> 4);
+  // A frame of the MTU takes ceil(MTU / 16) words plus its header. An injected
+  // frame may be as long as MTU_MAX whatever the CPU port's MTU, so the prefill
+  // of CPU frames is worked out for MTU_MAX.
+  if (IS_CPU) begin : g_mtu_words_cpu
+    assign mtu_words = WORD_CNT_W'((MTU_MAX + 31) >> 4);
+  end else begin : g_mtu_words_port
+    assign mtu_words = WORD_CNT_W'(((LEN_W + 1)'(cfg.mtu) + (LEN_W + 1)'(31)) >> 4);
+  end
   if (IS_CPU) begin : g_admit_cpu
     assign admit = free_init_done && !in_reset && (free_count != '0);
   end else begin : g_admit_port
