@@ -1632,6 +1632,13 @@ still marked, and B's header is dropped and counted as it arrives. When B's
 end beat has entered the crossbar the egress goes idle, the mark clears, and
 the next grant to port 5 is a copy queued after the restart.
 
+As an ingress, the writer marks a frame that sees its port stopped at any
+point from its header on. Such a frame is bad, and the receive MAC counts it
+as a code error. The writer queues none of its copies and counts no VLAN drop
+for it, also when the port has restarted by its decision. Without the mark, a
+frame cut before its tag arrived would be decided as untagged, in the port's
+own VLAN, and a frame of a VLAN the port is not in would count twice.
+
 The CPU egress has no framer to flush. Its FIFO drops a frame at the header
 beat that arrives while the port is stopped, and rolls back the frame it was
 writing at the first data beat after the stop. Either drop sends one pulse to

@@ -110,6 +110,7 @@ module tg_ibm_writer
   tg_fwd_t current_final_q;
   // verilator lint_on UNUSEDSIGNAL
   logic current_enqueue_done_q;
+  logic current_stopped_q;
 
   // Page walk of a frame freed while it is written
   logic walk_started_q;
@@ -278,6 +279,7 @@ module tg_ibm_writer
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_XPORTS-1:0] launched_map;
   logic enqueue_fire;
+  logic frame_stopped;
   logic [NUM_XPORTS-1:0] live_map;
   logic [NUM_XPORTS-1:0] queued_map;
   logic [NUM_XPORTS-1:0] rest_map;
@@ -296,7 +298,8 @@ module tg_ibm_writer
   assign enqueue_fire = current_active_q && final_now && !current_enqueue_done_q &&
       !(fwd_first && fast_ok);
   assign live_map = final_fwd.drop ? '0 : final_fwd.port_map;
-  assign queued_map = in_reset ? '0 : (live_map & ~launched_map);
+  assign frame_stopped = in_reset || current_stopped_q;
+  assign queued_map = frame_stopped ? '0 : (live_map & ~launched_map);
   assign cpu_copy = queued_map[CPU_PORT];
   assign rest_map = queued_map & ~CPU_BIT;
   assign rest_minus_one = rest_map - NUM_XPORTS'(1);
@@ -330,7 +333,8 @@ module tg_ibm_writer
   assign bypass_decide = enqueue_fire;
   assign bypass_stomp = launched_map & ~live_map;
 
-  assign drop_vlan = enqueue_fire && final_fwd.drop;
+  // A frame cut by its port's stop counts as a code error alone
+  assign drop_vlan = enqueue_fire && final_fwd.drop && !frame_stopped;
   assign drop_admission = enqueue_fire && !current_admitted_q && (queued_map != '0);
   assign drop_cpu_limit = enqueue_fire && current_admitted_q && cpu_copy && cpu_over;
   assign decision_stomp_map = (enqueue_fire && current_first_early_q) ? bypass_stomp : '0;
@@ -400,6 +404,7 @@ module tg_ibm_writer
       current_final_known_q <= 1'b0;
       current_final_q <= '0;
       current_enqueue_done_q <= 1'b0;
+      current_stopped_q <= 1'b0;
       walk_started_q <= 1'b0;
       walk_page_q <= '0;
     end else begin
@@ -429,6 +434,10 @@ module tg_ibm_writer
       end
       if (release_fire) begin
         current_released_q <= 1'b1;
+      end
+
+      if (in_reset) begin
+        current_stopped_q <= 1'b1;
       end
 
       if (fwd_first) begin
@@ -473,6 +482,7 @@ module tg_ibm_writer
         current_final_known_q <= 1'b0;
         current_final_q <= '0;
         current_enqueue_done_q <= 1'b0;
+        current_stopped_q <= in_reset;
         walk_started_q <= 1'b0;
       end
     end
