@@ -423,7 +423,32 @@ few cycles of the frame's end at the receive pins, and the next frame is
 decided no earlier than seven cycles after its own /S/. The writer asks for the
 fast path only while neither unit holds the stream, so if the two ever met, the
 later frame would be read from the buffer rather than mixed into the earlier
-one. Each read stream sends a header beat and then data, never ahead of the
+one.
+
+A runt, or a frame cut short by a code error or a port stop, can end before
+its own lookup result, and then the next frame's header comes first. The
+lookup answers frames in order, so the writer closes the short frame at that
+header and keeps a small record of it (speed, mode, SOF cycle,
+fast-path state). Every result up to that frame's final one is the closed
+frame's. It can still take the fast path, through the bypass unit that
+collected it, and its copies leave stomped because its end beat carries the
+error. Its buffered copies are never queued, because the frame is bad, and the
+header releases its pages at once. The new frame's own results follow. For
+example, a 31-byte frame at 25G with /S/ in cycle 0 ends in cycle 3 and is
+decided in cycle 7 or 8, while the next frame's /S/ can come in cycle 5. If a
+second short frame were closed while the first still waited, or a result never
+came within 32 cycles of the SOF, the writer would end the older record and
+stomp its launched copies. ``a_final_before_header`` in ``tg_ibm_chk`` asserts
+that neither happens and that a frame is closed only when it ended bad.
+
+The closed frame's copy is granted only at its decision, after its end, so it
+can still hold stream 3 when the next frame is decided. With the runt's /S/ in
+cycle 0 and the next /S/ in cycles 4 to 7, the runt's copy often sends its
+last beat after the next frame's decision cycle. That frame is then read from
+the buffer and leaves 12 or 13 cycles after its launch cycle, which misses the
+latency target (``runt_next_decision_idle`` shows it). This is not mended.
+
+Each read stream sends a header beat and then data, never ahead of the
 writer, and is paced by credits from its egress FIFOs. A read stream is
 admitted only while the line rates of the ingress's active read streams add up
 to at most 37.5 Gb/s, which leaves room for header beats and bank conflicts.

@@ -93,6 +93,10 @@ CASES += ("meet_random",)
 CASES += ("chaos_speed_stop",)
 # A 10G ingress stopped at every phase of its fast-path copy's words
 CASES += ("stop_ingress_cut_10g",)
+# Runts decided after the next frame's header, ports stopped before a decision, and injects
+# longer than the CPU port's MTU
+CASES += ("runt_next_decision", "runt_next_decision_idle", "stop_before_decision",
+          "inject_beyond_cpu_mtu")
 
 
 # Build size and measured seconds of each case, which set the order in which make

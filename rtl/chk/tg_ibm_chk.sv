@@ -16,6 +16,8 @@ module tg_ibm_chk
 
     input logic rx_beat_valid,
     input logic rx_beat_hdr,
+    input logic rx_beat_eop,
+    input logic rx_beat_err,
     input logic fwd_valid,
     input logic fwd_final,
     input logic sof_valid,
@@ -25,6 +27,7 @@ module tg_ibm_chk
     input logic enqueue_class,
     input logic fast_req_valid,
     input logic fast_req_class,
+    input logic fast_previous,
     input logic grant_valid,
     input logic grant_fast,
     input logic [NUM_XPORTS-1:0] grant_map,
@@ -66,24 +69,37 @@ module tg_ibm_chk
   a_read_written :
   assert property (@(posedge clk) disable iff (!rst_n) !(read_valid) || (read_word < read_frame_words));
 
-  // Final result before next header
-  logic final_pending_q;
+  // Final results owed, one per header. A header may come before the final
+  // result of the frame ahead only when that frame ended bad, and never
+  // while an older frame still owes its own. A result in the header's cycle
+  // is the older frame's.
+  logic [1:0] finals_owed_q;
+  logic [1:0] finals_owed_now;
+  logic end_bad_q;
+
+  assign finals_owed_now = finals_owed_q - ((fwd_valid && fwd_final && (finals_owed_q != '0)) ?
+      2'd1 : 2'd0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      final_pending_q <= 1'b0;
-    end else if (rx_beat_valid && rx_beat_hdr) begin
-      final_pending_q <= 1'b1;
-    end else if (fwd_valid && fwd_final) begin
-      final_pending_q <= 1'b0;
+      finals_owed_q <= '0;
+      end_bad_q <= 1'b0;
+    end else begin
+      finals_owed_q <= finals_owed_now + ((rx_beat_valid && rx_beat_hdr) ? 2'd1 : 2'd0);
+      if (rx_beat_valid && !rx_beat_hdr && rx_beat_eop) begin
+        end_bad_q <= rx_beat_err;
+      end
     end
   end
   a_final_before_header :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(rx_beat_valid && rx_beat_hdr) || (!final_pending_q));
+      !(rx_beat_valid && rx_beat_hdr) || (finals_owed_now == '0) ||
+      ((finals_owed_now == 2'd1) && end_bad_q));
 
   // Order per egress and class
   // Frames are numbered at their header, and every copy that starts must be
-  // younger than the last one started for that egress and class.
+  // younger than the last one started for that egress and class. A fast grant
+  // for a frame closed by the next header is that frame's.
   logic [SEQ_W-1:0] header_seq_q;
   logic [SEQ_W-1:0] frame_seq_q[PAGES];
   logic [PAGES-1:0] frame_class_q;
@@ -100,7 +116,7 @@ module tg_ibm_chk
   always_comb begin
     launch_valid = 1'b0;
     launch_map   = '0;
-    launch_seq   = header_seq_q;
+    launch_seq   = header_seq_q - (fast_previous ? SEQ_W'(1) : SEQ_W'(0));
     launch_class = fast_class_q;
     if (grant_valid && grant_fast) begin
       launch_valid = 1'b1;
@@ -357,6 +373,8 @@ bind tg_ibm tg_ibm_chk u_ibm_chk (
     .read_frame_words(frame_state[read_frame].words),
     .rx_beat_valid(rx_beat_valid),
     .rx_beat_hdr(rx_beat.hdr),
+    .rx_beat_eop(rx_beat.eop),
+    .rx_beat_err(rx_beat.err),
     .fwd_valid(fwd.valid),
     .fwd_final(fwd.final_decision),
     .sof_valid(sof_event.valid),
@@ -367,6 +385,7 @@ bind tg_ibm tg_ibm_chk u_ibm_chk (
     .bypass_unit_valid(unit_out_valid),
     .fast_req_valid(ibm_arb_fast_req.valid),
     .fast_req_class(ibm_arb_fast_req.mc_class),
+    .fast_previous(u_writer.previous_fast_pending_q),
     .grant_valid(arb_ibm_grant.valid),
     .grant_fast(arb_ibm_grant.fast),
     .grant_map(arb_ibm_grant.port_map),

@@ -107,6 +107,10 @@ module tg_transfer_chk
   logic [UNSTORED_W-1:0] unstored_q[NUM_XPORTS];
   logic [SEQ_W-1:0] seq_q[NUM_XPORTS];
   logic decided_q[NUM_XPORTS];
+  // A frame whose next header came before its final result takes the
+  // results that follow until its final one
+  logic previous_owed_q[NUM_XPORTS];
+  logic [SLOT_W-1:0] previous_slot_q[NUM_XPORTS];
 
   // Where the buffer manager files a new frame
   logic header_now[NUM_XPORTS];
@@ -129,6 +133,8 @@ module tg_transfer_chk
         unstored_q[port] <= '0;
         seq_q[port] <= '0;
         decided_q[port] <= 1'b1;
+        previous_owed_q[port] <= 1'b0;
+        previous_slot_q[port] <= '0;
         frame_known_q[port] <= '0;
         frame_ended_q[port] <= '1;
       end
@@ -141,7 +147,6 @@ module tg_transfer_chk
                 unstored_q[port] + 1'b1;
           end
           seq_q[port] <= seq_q[port] + 1'b1;
-          decided_q[port] <= 1'b0;
           frame_stamp_q[port][header_slot[port]] <= ibm_rx_beat[port].data[DATA_W-1-:FR_W];
           frame_seq_q[port][header_slot[port]] <= seq_q[port] + 1'b1;
           frame_words_q[port][header_slot[port]] <= '0;
@@ -155,9 +160,22 @@ module tg_transfer_chk
           frame_words_q[port][slot_q[port]] <= frame_words_q[port][slot_q[port]] + 1'b1;
           frame_ended_q[port][slot_q[port]] <= ibm_rx_beat[port].eop;
         end
-        if (ibm_fwd[port].valid && !decided_q[port]) begin
+        if (ibm_fwd[port].valid && previous_owed_q[port]) begin
+          frame_class_q[port][previous_slot_q[port]] <= ibm_fwd[port].mc_class;
+          if (ibm_fwd[port].final_decision) begin
+            previous_owed_q[port] <= 1'b0;
+          end
+        end else if (ibm_fwd[port].valid && !decided_q[port]) begin
           frame_class_q[port][slot_q[port]] <= ibm_fwd[port].mc_class;
           decided_q[port] <= ibm_fwd[port].final_decision;
+        end
+        if (header_now[port] && !decided_q[port] &&
+            !(ibm_fwd[port].valid && ibm_fwd[port].final_decision && !previous_owed_q[port])) begin
+          previous_owed_q[port] <= 1'b1;
+          previous_slot_q[port] <= slot_q[port];
+        end
+        if (header_now[port]) begin
+          decided_q[port] <= 1'b0;
         end
       end
     end

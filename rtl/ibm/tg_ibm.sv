@@ -112,6 +112,9 @@ module tg_ibm
   tg_meta_t bypass_meta;
   logic bypass_decide;
   logic [NUM_XPORTS-1:0] bypass_stomp;
+  logic bypass_previous;
+  logic bypass_previous_decide;
+  logic [NUM_XPORTS-1:0] bypass_previous_stomp;
   logic bypass_active;
   logic bypass_out_valid;
   tg_xin_t bypass_out;
@@ -175,6 +178,9 @@ module tg_ibm
       .bypass_meta(bypass_meta),
       .bypass_decide(bypass_decide),
       .bypass_stomp(bypass_stomp),
+      .bypass_previous(bypass_previous),
+      .bypass_previous_decide(bypass_previous_decide),
+      .bypass_previous_stomp(bypass_previous_stomp),
       .free_init_done(free_init_done),
       .free_count(free_count),
       .free_head_page(free_head_page),
@@ -228,11 +234,14 @@ module tg_ibm
   end
 
   // The writer's requests and decisions are for the frame of the selected
-  // unit, also in the cycle a new header arrives
+  // unit, also in the cycle a new header arrives. Those of a frame closed
+  // before its final result go to the other unit, which collected it.
   for (genvar unit = 0; unit < BYPASSES; unit++) begin : g_bypass
     logic selected;
+    logic requested;
 
-    assign selected = (bypass_select_q == 1'(unit));
+    assign selected  = (bypass_select_q == 1'(unit));
+    assign requested = ((bypass_select_q ^ bypass_previous) == 1'(unit));
 
     tg_ibm_bypass u_bypass (
         .clk(clk),
@@ -240,12 +249,12 @@ module tg_ibm
         .rx_beat_valid(rx_beat_valid && (bypass_target == 1'(unit))),
         .rx_beat(rx_beat),
         .collect_enable(PORT != CPU_PORT),
-        .bypass_req(bypass_req && selected),
-        .bypass_abandon(bypass_abandon && selected),
+        .bypass_req(bypass_req && requested),
+        .bypass_abandon(bypass_abandon && requested),
         .bypass_meta(bypass_meta),
         .fast_grant_valid(arb_ibm_grant.valid && arb_ibm_grant.fast),
-        .bypass_decide(bypass_decide && selected),
-        .bypass_stomp(bypass_stomp),
+        .bypass_decide(selected ? bypass_decide : bypass_previous_decide),
+        .bypass_stomp(selected ? bypass_stomp : bypass_previous_stomp),
         .bypass_collecting(unit_collecting[unit]),
         .bypass_active(unit_active[unit]),
         .bypass_out_valid(unit_out_valid[unit]),
@@ -253,7 +262,7 @@ module tg_ibm
     );
   end
 
-  assign bypass_collecting = unit_collecting[bypass_select_q];
+  assign bypass_collecting = unit_collecting[bypass_select_q^bypass_previous];
   assign bypass_active = |unit_active;
   assign bypass_out_valid = |unit_out_valid;
   assign bypass_out = unit_out_valid[1] ? unit_out[1] : unit_out[0];

@@ -45,6 +45,9 @@ module tg_ibm_writer
     output tg_meta_t bypass_meta,
     output logic bypass_decide,
     output logic [NUM_XPORTS-1:0] bypass_stomp,
+    output logic bypass_previous,
+    output logic bypass_previous_decide,
+    output logic [NUM_XPORTS-1:0] bypass_previous_stomp,
 
     // Free list
     input logic free_init_done,
@@ -111,6 +114,20 @@ module tg_ibm_writer
   // verilator lint_on UNUSEDSIGNAL
   logic current_enqueue_done_q;
   logic current_stopped_q;
+
+  // Frame closed by the next header before its final result came
+  logic previous_owed_q;
+  logic previous_open_q;
+  logic previous_first_seen_q;
+  logic previous_first_early_q;
+  logic previous_fast_pending_q;
+  logic [NUM_XPORTS-1:0] previous_launched_q;
+  logic previous_final_known_q;
+  logic [NUM_XPORTS-1:0] previous_live_q;
+  tg_speed_e previous_speed_q;
+  logic previous_cut_through_q;
+  logic [CYCLE_W-1:0] previous_sof_cycle_q;
+  logic previous_rise_hold_q;
 
   // Page walk of a frame freed while it is written
   logic walk_started_q;
@@ -216,6 +233,13 @@ module tg_ibm_writer
   // Fast-path request
   logic fwd_first;
   logic fwd_final;
+  logic current_first;
+  logic previous_first;
+  logic previous_final;
+  tg_speed_e decide_speed;
+  logic decide_cut_through;
+  logic [CYCLE_W-1:0] decide_sof_cycle;
+  logic decide_rise_hold;
   logic fast_ok;
   logic [NUM_XPORTS-1:0] speed_match_map;
   logic [NUM_XPORTS-1:0] class_busy_map;
@@ -232,11 +256,22 @@ module tg_ibm_writer
     end
   end
 
-  assign fwd_first = fwd.valid && current_active_q && !current_first_seen_q;
-  assign fwd_final = fwd.valid && fwd.final_decision && current_active_q && !current_final_known_q;
-  assign speed_match_map = (current_speed_q == SPEED_25G) ? egress_fast_map : ~egress_fast_map;
+  // Results come in frame order. While a closed frame still owes its final
+  // result, every result is that frame's.
+  assign current_first = fwd.valid && !previous_owed_q && current_active_q && !current_first_seen_q;
+  assign previous_first = fwd.valid && previous_owed_q && !previous_first_seen_q;
+  assign fwd_first = current_first || previous_first;
+  assign fwd_final = fwd.valid && fwd.final_decision && !previous_owed_q && current_active_q &&
+      !current_final_known_q;
+  assign previous_final = fwd.valid && fwd.final_decision && previous_owed_q;
+
+  assign decide_speed = previous_owed_q ? previous_speed_q : current_speed_q;
+  assign decide_cut_through = previous_owed_q ? previous_cut_through_q : current_cut_through_q;
+  assign decide_sof_cycle = previous_owed_q ? previous_sof_cycle_q : current_sof_cycle_q;
+  assign decide_rise_hold = previous_owed_q ? previous_rise_hold_q : current_rise_hold_q;
 
   // Every queued copy of this ingress keeps its egress busy, whatever its class
+  assign speed_match_map = (decide_speed == SPEED_25G) ? egress_fast_map : ~egress_fast_map;
   assign class_busy_map = voq_busy_map | mc_queue_uc_map | mc_queue_mc_map;
   assign fast_map = fwd.port_map & ~CPU_BIT & speed_match_map & egress_enable_map & ~class_busy_map;
   // The bypass is cut-through, so a store-and-forward ingress never asks for it.
@@ -244,25 +279,26 @@ module tg_ibm_writer
   // ingress port's speed, so we also ask that the port still ran at the frame's
   // speed in D - 2. Otherwise two COMMITs could move both ports away by D - 2
   // and bring the egress back by D - 1, and both checks would pass.
-  assign fast_ok = !IS_CPU && current_cut_through_q && fwd_first && !fwd.drop &&
-      bypass_collecting && stream_free && !in_reset && !current_rise_hold_q && (fast_map != '0) &&
-      (port_fast_seen_q == (current_speed_q == SPEED_25G));
+  assign fast_ok = !IS_CPU && decide_cut_through && fwd_first && !fwd.drop &&
+      bypass_collecting && stream_free && !in_reset && !decide_rise_hold && (fast_map != '0) &&
+      (port_fast_seen_q == (decide_speed == SPEED_25G));
 
   always_comb begin
     ibm_arb_fast_req = '0;
     ibm_arb_fast_req.valid = fast_ok;
     ibm_arb_fast_req.mc_class = fwd.mc_class;
     ibm_arb_fast_req.port_map = fast_ok ? fast_map : '0;
-    ibm_arb_fast_req.sof_cycle = current_sof_cycle_q;
+    ibm_arb_fast_req.sof_cycle = decide_sof_cycle;
   end
 
   assign bypass_req = fast_ok;
   assign bypass_abandon = fwd_first && !fast_ok;
+  assign bypass_previous = previous_owed_q;
   always_comb begin
     bypass_meta = '0;
     bypass_meta.cut = 1'b1;
-    bypass_meta.src_speed = current_speed_q;
-    bypass_meta.sof_cycle = current_sof_cycle_q;
+    bypass_meta.src_speed = decide_speed;
+    bypass_meta.sof_cycle = decide_sof_cycle;
     bypass_meta.prefill_words = '0;
     bypass_meta.untag_map = fwd.untag_map;
     bypass_meta.cpu_reason = fwd.cpu_reason;
@@ -296,7 +332,7 @@ module tg_ibm_writer
   assign launched_map = !current_fast_pending_q ? current_launched_q :
       (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
   assign enqueue_fire = current_active_q && final_now && !current_enqueue_done_q &&
-      !(fwd_first && fast_ok);
+      !(current_first && fast_ok);
   assign live_map = final_fwd.drop ? '0 : final_fwd.port_map;
   assign frame_stopped = in_reset || current_stopped_q;
   assign queued_map = frame_stopped ? '0 : (live_map & ~launched_map);
@@ -337,7 +373,37 @@ module tg_ibm_writer
   assign drop_vlan = enqueue_fire && final_fwd.drop && !frame_stopped;
   assign drop_admission = enqueue_fire && !current_admitted_q && (queued_map != '0);
   assign drop_cpu_limit = enqueue_fire && current_admitted_q && cpu_copy && cpu_over;
-  assign decision_stomp_map = (enqueue_fire && current_first_early_q) ? bypass_stomp : '0;
+
+  // Closed frame. A frame whose next header comes before its final result
+  // has ended short of the decision point, so it is bad. The header releases
+  // it unqueued, and its results only launch and stomp its fast-path copies
+  // through the bypass unit it was collected in. A result that has not come
+  // within PREVIOUS_WAIT_CYCLES of its SOF, or a second closed frame, ends
+  // the wait so that the bypass unit never holds its end beat for good.
+  localparam int unsigned PREVIOUS_WAIT_CYCLES = 32;
+
+  logic close_now;
+  logic previous_expired;
+  logic previous_force;
+  logic [NUM_XPORTS-1:0] previous_launched;
+  logic [NUM_XPORTS-1:0] previous_live;
+  logic [CYCLE_W-1:0] previous_age;
+
+  assign close_now = rx_header && current_active_q && !current_enqueue_done_q && !enqueue_fire;
+  assign previous_age = cycle_now - previous_sof_cycle_q;
+  assign previous_expired = previous_owed_q && (previous_age >= CYCLE_W'(PREVIOUS_WAIT_CYCLES));
+  assign previous_force = previous_expired || rx_header;
+  assign previous_launched = !previous_fast_pending_q ? previous_launched_q :
+      (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
+  assign previous_live = previous_final ? (fwd.drop ? '0 : fwd.port_map) :
+      previous_final_known_q ? previous_live_q : '0;
+  assign bypass_previous_decide = previous_open_q && (previous_force ||
+      ((previous_final || previous_final_known_q) && !(previous_first && fast_ok)));
+  assign bypass_previous_stomp = previous_launched & ~previous_live;
+
+  assign decision_stomp_map =
+      ((enqueue_fire && current_first_early_q) ? bypass_stomp : '0) |
+      ((bypass_previous_decide && previous_first_early_q) ? bypass_previous_stomp : '0);
 
   // Writer reference release
   logic release_fire;
@@ -345,7 +411,7 @@ module tg_ibm_writer
 
   assign eop_commit_now = commit_valid_q && commit_eop_q;
   assign release_fire = current_active_q && current_admitted_q &&
-      (current_enqueue_done_q || enqueue_fire) && !current_released_q &&
+      (current_enqueue_done_q || enqueue_fire || close_now) && !current_released_q &&
       (current_eop_committed_q || eop_commit_now);
   assign release_event.valid = release_fire;
   assign release_event.frame = current_frame_q;
@@ -440,7 +506,7 @@ module tg_ibm_writer
         current_stopped_q <= 1'b1;
       end
 
-      if (fwd_first) begin
+      if (current_first) begin
         current_first_seen_q   <= 1'b1;
         current_first_early_q  <= !fwd.final_decision;
         current_fast_pending_q <= fast_ok;
@@ -484,6 +550,60 @@ module tg_ibm_writer
         current_enqueue_done_q <= 1'b0;
         current_stopped_q <= in_reset;
         walk_started_q <= 1'b0;
+      end
+    end
+  end
+
+  // Closed frame state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_owed_q <= 1'b0;
+      previous_open_q <= 1'b0;
+      previous_first_seen_q <= 1'b0;
+      previous_first_early_q <= 1'b0;
+      previous_fast_pending_q <= 1'b0;
+      previous_launched_q <= '0;
+      previous_final_known_q <= 1'b0;
+      previous_live_q <= '0;
+      previous_speed_q <= SPEED_10G;
+      previous_cut_through_q <= 1'b0;
+      previous_sof_cycle_q <= '0;
+      previous_rise_hold_q <= 1'b0;
+    end else begin
+      if (previous_first) begin
+        previous_first_seen_q   <= 1'b1;
+        previous_first_early_q  <= !fwd.final_decision;
+        previous_fast_pending_q <= fast_ok;
+      end
+      if (previous_fast_pending_q) begin
+        previous_fast_pending_q <= 1'b0;
+        previous_launched_q <= previous_launched;
+      end
+      if (previous_final) begin
+        previous_owed_q <= 1'b0;
+        previous_final_known_q <= 1'b1;
+        previous_live_q <= previous_live;
+      end
+      if (bypass_previous_decide) begin
+        previous_owed_q <= 1'b0;
+        previous_open_q <= 1'b0;
+      end
+
+      // The closing header hands over the frame's own decision state,
+      // including a result or grant that comes in that very cycle
+      if (close_now) begin
+        previous_owed_q <= !final_now;
+        previous_open_q <= 1'b1;
+        previous_first_seen_q <= current_first_seen_q || current_first;
+        previous_first_early_q <= current_first ? !fwd.final_decision : current_first_early_q;
+        previous_fast_pending_q <= current_first && fast_ok;
+        previous_launched_q <= launched_map;
+        previous_final_known_q <= final_now;
+        previous_live_q <= live_map;
+        previous_speed_q <= current_speed_q;
+        previous_cut_through_q <= current_cut_through_q;
+        previous_sof_cycle_q <= current_sof_cycle_q;
+        previous_rise_hold_q <= current_rise_hold_q;
       end
     end
   end
