@@ -708,7 +708,8 @@ module tb_ibm_port #(
     fwd_final_cycle = -1;
     tx_frame.speed25 = cfg.speed;
     tx_frame.cut_through = cfg.cut_through;
-    tx_frame.mtu = int'(cfg.mtu);
+    // An injected frame may be as long as MTU_MAX whatever the CPU port's MTU
+    tx_frame.mtu = CPU_INSTANCE ? MTU_MAX : int'(cfg.mtu);
     tx_frame.has_early = !cfg.speed && !CPU_INSTANCE;
     if (tx_frame.has_early) begin
       tx_frame.early_fwd.final_decision = 1'b0;
