@@ -446,7 +446,7 @@ can still hold stream 3 when the next frame is decided. With the runt's /S/ in
 cycle 0 and the next /S/ in cycles 4 to 7, the runt's copy often sends its
 last beat after the next frame's decision cycle. That frame is then read from
 the buffer and leaves 12 or 13 cycles after its launch cycle, which misses the
-latency target (``runt_next_decision_idle`` shows it). This is not mended.
+latency target (``runt_late_decision_idle`` shows it). This is not mended.
 
 Each read stream sends a header beat and then data, never ahead of the
 writer, and is paced by credits from its egress FIFOs. A read stream is

@@ -95,7 +95,7 @@ CASES += ("chaos_speed_stop",)
 CASES += ("stop_ingress_cut_10g",)
 # Runts decided after the next frame's header, ports stopped before a decision, and injects
 # longer than the CPU port's MTU
-CASES += ("runt_next_decision", "runt_next_decision_idle", "stop_before_decision",
+CASES += ("runt_late_decision", "runt_late_decision_idle", "stop_before_decision",
           "inject_beyond_cpu_mtu")
 
 

@@ -35,7 +35,7 @@ START = 200
 ROUND_CYCLES = 300
 
 
-def build(seed, name="runt_next_decision", busy=True):
+def build(seed, name="runt_late_decision", busy=True):
     stimulus, rng = new_case(name, 4, seed)
     configure(stimulus, per_port={INGRESS: {"mtu": MTU}, BLOCKER: {"mtu": BLOCKER_MTU}})
     for port in (NEXT_EGRESS, RUNT_EGRESS):
