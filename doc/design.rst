@@ -1657,12 +1657,14 @@ still marked, and B's header is dropped and counted as it arrives. When B's
 end beat has entered the crossbar the egress goes idle, the mark clears, and
 the next grant to port 5 is a copy queued after the restart.
 
-As an ingress, the writer marks a frame that sees its port stopped at any
-point from its header on. Such a frame is bad, and the receive MAC counts it
-as a code error. The writer queues none of its copies and counts no VLAN drop
-for it, also when the port has restarted by its decision. Without the mark, a
-frame cut before its tag arrived would be decided as untagged, in the port's
-own VLAN, and a frame of a VLAN the port is not in would count twice.
+As an ingress, the writer marks a frame that sees its port stopped between
+its header and its end beat. Such a frame is bad, and the receive MAC counts
+it as a code error. The writer queues none of its copies and counts no VLAN
+drop for it, also when the port has restarted by its decision. Without the
+mark, a frame cut before its tag arrived would be decided as untagged, in the
+port's own VLAN, and a frame of a VLAN the port is not in would count twice. A
+frame that ended before the stop but is decided while the port is stopped
+still counts its VLAN drop and loses only its queued copies.
 
 The CPU egress has no framer to flush. Its FIFO drops a frame at the header
 beat that arrives while the port is stopped, and rolls back the frame it was

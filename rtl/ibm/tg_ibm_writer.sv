@@ -315,7 +315,8 @@ module tg_ibm_writer
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_XPORTS-1:0] launched_map;
   logic enqueue_fire;
-  logic frame_stopped;
+  logic stop_in_frame;
+  logic frame_cut;
   logic [NUM_XPORTS-1:0] live_map;
   logic [NUM_XPORTS-1:0] queued_map;
   logic [NUM_XPORTS-1:0] rest_map;
@@ -334,8 +335,11 @@ module tg_ibm_writer
   assign enqueue_fire = current_active_q && final_now && !current_enqueue_done_q &&
       !(current_first && fast_ok);
   assign live_map = final_fwd.drop ? '0 : final_fwd.port_map;
-  assign frame_stopped = in_reset || current_stopped_q;
-  assign queued_map = frame_stopped ? '0 : (live_map & ~launched_map);
+  // A stop counts against a frame that is still arriving. One that has ended
+  // before it only loses its queued copies while the port is stopped.
+  assign stop_in_frame = in_reset && current_active_q && !current_eop_seen_q;
+  assign frame_cut = current_stopped_q || stop_in_frame;
+  assign queued_map = (in_reset || frame_cut) ? '0 : (live_map & ~launched_map);
   assign cpu_copy = queued_map[CPU_PORT];
   assign rest_map = queued_map & ~CPU_BIT;
   assign rest_minus_one = rest_map - NUM_XPORTS'(1);
@@ -370,7 +374,7 @@ module tg_ibm_writer
   assign bypass_stomp = launched_map & ~live_map;
 
   // A frame cut by its port's stop counts as a code error alone
-  assign drop_vlan = enqueue_fire && final_fwd.drop && !frame_stopped;
+  assign drop_vlan = enqueue_fire && final_fwd.drop && !frame_cut;
   assign drop_admission = enqueue_fire && !current_admitted_q && (queued_map != '0);
   assign drop_cpu_limit = enqueue_fire && current_admitted_q && cpu_copy && cpu_over;
 
@@ -502,7 +506,7 @@ module tg_ibm_writer
         current_released_q <= 1'b1;
       end
 
-      if (in_reset) begin
+      if (stop_in_frame) begin
         current_stopped_q <= 1'b1;
       end
 
