@@ -428,25 +428,27 @@ one.
 A runt, or a frame cut short by a code error or a port stop, can end before
 its own lookup result, and then the next frame's header comes first. The
 lookup answers frames in order, so the writer closes the short frame at that
-header and keeps a small record of it (speed, mode, SOF cycle,
-fast-path state). Every result up to that frame's final one is the closed
-frame's. It can still take the fast path, through the bypass unit that
-collected it, and its copies leave stomped because its end beat carries the
-error. Its buffered copies are never queued, because the frame is bad, and the
-header releases its pages at once. The new frame's own results follow. For
-example, a 31-byte frame at 25G with /S/ in cycle 0 ends in cycle 3 and is
-decided in cycle 7 or 8, while the next frame's /S/ can come in cycle 5. If a
-second short frame were closed while the first still waited, or a result never
-came within 32 cycles of the SOF, the writer would end the older record and
-stomp its launched copies. ``a_final_before_header`` in ``tg_ibm_chk`` asserts
-that neither happens and that a frame is closed only when it ended bad.
+header and keeps a small record of it. Every result up to that frame's final
+one is the closed frame's. The frame is bad and its verdict came before its
+decision, so it takes no fast path, its buffered copies are never queued, and
+the header releases its pages at once. Only copies that a 10G early result
+launched before the close are still open. They wait in the bypass unit that
+collected the frame, and the final result stomps those outside its map and
+lets their end beats go. The new frame's own results follow, and its fast
+path finds the bypass stream free. For example, a 31-byte frame at 25G with
+/S/ in cycle 0 ends in cycle 3 and is decided in cycle 7 or 8, while the next
+frame's /S/ can come in cycle 5. If a second short frame were closed while the
+first still waited, or a result never came within 32 cycles of the SOF, the
+writer would end the older record and stomp its launched copies.
+``a_final_before_header`` in ``tg_ibm_chk`` asserts that neither happens and
+that a frame is closed only when it ended bad.
 
-The closed frame's copy is granted only at its decision, after its end, so it
-can still hold stream 3 when the next frame is decided. With the runt's /S/ in
-cycle 0 and the next /S/ in cycles 4 to 7, the runt's copy often sends its
-last beat after the next frame's decision cycle. That frame is then read from
-the buffer and leaves 12 or 13 cycles after its launch cycle, which misses the
-latency target (``runt_late_decision_idle`` shows it). This is not mended.
+A runt decided just before the next frame's header is not closed. It takes the
+fast path like any frame, and its stomped copy can still hold stream 3 when
+the next frame is decided. With a runt of 49 to 51 bytes and the next /S/ 6 or
+7 cycles after its own, the next frame is then read from the buffer and leaves
+about 13 cycles after its launch cycle, which misses the latency target
+(``runt_late_decision_idle`` shows it). This is not mended.
 
 Each read stream sends a header beat and then data, never ahead of the
 writer, and is paced by credits from its egress FIFOs. A read stream is

@@ -112,7 +112,6 @@ module tg_ibm
   tg_meta_t bypass_meta;
   logic bypass_decide;
   logic [NUM_XPORTS-1:0] bypass_stomp;
-  logic bypass_previous;
   logic bypass_previous_decide;
   logic [NUM_XPORTS-1:0] bypass_previous_stomp;
   logic bypass_active;
@@ -178,7 +177,6 @@ module tg_ibm
       .bypass_meta(bypass_meta),
       .bypass_decide(bypass_decide),
       .bypass_stomp(bypass_stomp),
-      .bypass_previous(bypass_previous),
       .bypass_previous_decide(bypass_previous_decide),
       .bypass_previous_stomp(bypass_previous_stomp),
       .free_init_done(free_init_done),
@@ -234,14 +232,12 @@ module tg_ibm
   end
 
   // The writer's requests and decisions are for the frame of the selected
-  // unit, also in the cycle a new header arrives. Those of a frame closed
-  // before its final result go to the other unit, which collected it.
+  // unit, also in the cycle a new header arrives. The final decision of a
+  // frame closed before it goes to the other unit, which collected it.
   for (genvar unit = 0; unit < BYPASSES; unit++) begin : g_bypass
     logic selected;
-    logic requested;
 
-    assign selected  = (bypass_select_q == 1'(unit));
-    assign requested = ((bypass_select_q ^ bypass_previous) == 1'(unit));
+    assign selected = (bypass_select_q == 1'(unit));
 
     tg_ibm_bypass u_bypass (
         .clk(clk),
@@ -249,8 +245,8 @@ module tg_ibm
         .rx_beat_valid(rx_beat_valid && (bypass_target == 1'(unit))),
         .rx_beat(rx_beat),
         .collect_enable(PORT != CPU_PORT),
-        .bypass_req(bypass_req && requested),
-        .bypass_abandon(bypass_abandon && requested),
+        .bypass_req(bypass_req && selected),
+        .bypass_abandon(bypass_abandon && selected),
         .bypass_meta(bypass_meta),
         .fast_grant_valid(arb_ibm_grant.valid && arb_ibm_grant.fast),
         .bypass_decide(selected ? bypass_decide : bypass_previous_decide),
@@ -262,7 +258,7 @@ module tg_ibm
     );
   end
 
-  assign bypass_collecting = unit_collecting[bypass_select_q^bypass_previous];
+  assign bypass_collecting = unit_collecting[bypass_select_q];
   assign bypass_active = |unit_active;
   assign bypass_out_valid = |unit_out_valid;
   assign bypass_out = unit_out_valid[1] ? unit_out[1] : unit_out[0];

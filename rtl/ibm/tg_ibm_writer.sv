@@ -45,7 +45,6 @@ module tg_ibm_writer
     output tg_meta_t bypass_meta,
     output logic bypass_decide,
     output logic [NUM_XPORTS-1:0] bypass_stomp,
-    output logic bypass_previous,
     output logic bypass_previous_decide,
     output logic [NUM_XPORTS-1:0] bypass_previous_stomp,
 
@@ -118,16 +117,12 @@ module tg_ibm_writer
   // Frame closed by the next header before its final result came
   logic previous_owed_q;
   logic previous_open_q;
-  logic previous_first_seen_q;
   logic previous_first_early_q;
   logic previous_fast_pending_q;
   logic [NUM_XPORTS-1:0] previous_launched_q;
   logic previous_final_known_q;
   logic [NUM_XPORTS-1:0] previous_live_q;
-  tg_speed_e previous_speed_q;
-  logic previous_cut_through_q;
   logic [CYCLE_W-1:0] previous_sof_cycle_q;
-  logic previous_rise_hold_q;
 
   // Page walk of a frame freed while it is written
   logic walk_started_q;
@@ -233,13 +228,7 @@ module tg_ibm_writer
   // Fast-path request
   logic fwd_first;
   logic fwd_final;
-  logic current_first;
-  logic previous_first;
   logic previous_final;
-  tg_speed_e decide_speed;
-  logic decide_cut_through;
-  logic [CYCLE_W-1:0] decide_sof_cycle;
-  logic decide_rise_hold;
   logic fast_ok;
   logic [NUM_XPORTS-1:0] speed_match_map;
   logic [NUM_XPORTS-1:0] class_busy_map;
@@ -257,21 +246,15 @@ module tg_ibm_writer
   end
 
   // Results come in frame order. While a closed frame still owes its final
-  // result, every result is that frame's.
-  assign current_first = fwd.valid && !previous_owed_q && current_active_q && !current_first_seen_q;
-  assign previous_first = fwd.valid && previous_owed_q && !previous_first_seen_q;
-  assign fwd_first = current_first || previous_first;
+  // result, every result is that frame's. Such a frame ended bad before its
+  // decision, so those results ask for no fast path.
+  assign fwd_first = fwd.valid && !previous_owed_q && current_active_q && !current_first_seen_q;
   assign fwd_final = fwd.valid && fwd.final_decision && !previous_owed_q && current_active_q &&
       !current_final_known_q;
   assign previous_final = fwd.valid && fwd.final_decision && previous_owed_q;
 
-  assign decide_speed = previous_owed_q ? previous_speed_q : current_speed_q;
-  assign decide_cut_through = previous_owed_q ? previous_cut_through_q : current_cut_through_q;
-  assign decide_sof_cycle = previous_owed_q ? previous_sof_cycle_q : current_sof_cycle_q;
-  assign decide_rise_hold = previous_owed_q ? previous_rise_hold_q : current_rise_hold_q;
-
   // Every queued copy of this ingress keeps its egress busy, whatever its class
-  assign speed_match_map = (decide_speed == SPEED_25G) ? egress_fast_map : ~egress_fast_map;
+  assign speed_match_map = (current_speed_q == SPEED_25G) ? egress_fast_map : ~egress_fast_map;
   assign class_busy_map = voq_busy_map | mc_queue_uc_map | mc_queue_mc_map;
   assign fast_map = fwd.port_map & ~CPU_BIT & speed_match_map & egress_enable_map & ~class_busy_map;
   // The bypass is cut-through, so a store-and-forward ingress never asks for it.
@@ -279,26 +262,25 @@ module tg_ibm_writer
   // ingress port's speed, so we also ask that the port still ran at the frame's
   // speed in D - 2. Otherwise two COMMITs could move both ports away by D - 2
   // and bring the egress back by D - 1, and both checks would pass.
-  assign fast_ok = !IS_CPU && decide_cut_through && fwd_first && !fwd.drop &&
-      bypass_collecting && stream_free && !in_reset && !decide_rise_hold && (fast_map != '0) &&
-      (port_fast_seen_q == (decide_speed == SPEED_25G));
+  assign fast_ok = !IS_CPU && current_cut_through_q && fwd_first && !fwd.drop &&
+      bypass_collecting && stream_free && !in_reset && !current_rise_hold_q && (fast_map != '0) &&
+      (port_fast_seen_q == (current_speed_q == SPEED_25G));
 
   always_comb begin
     ibm_arb_fast_req = '0;
     ibm_arb_fast_req.valid = fast_ok;
     ibm_arb_fast_req.mc_class = fwd.mc_class;
     ibm_arb_fast_req.port_map = fast_ok ? fast_map : '0;
-    ibm_arb_fast_req.sof_cycle = decide_sof_cycle;
+    ibm_arb_fast_req.sof_cycle = current_sof_cycle_q;
   end
 
   assign bypass_req = fast_ok;
   assign bypass_abandon = fwd_first && !fast_ok;
-  assign bypass_previous = previous_owed_q;
   always_comb begin
     bypass_meta = '0;
     bypass_meta.cut = 1'b1;
-    bypass_meta.src_speed = decide_speed;
-    bypass_meta.sof_cycle = decide_sof_cycle;
+    bypass_meta.src_speed = current_speed_q;
+    bypass_meta.sof_cycle = current_sof_cycle_q;
     bypass_meta.prefill_words = '0;
     bypass_meta.untag_map = fwd.untag_map;
     bypass_meta.cpu_reason = fwd.cpu_reason;
@@ -333,7 +315,7 @@ module tg_ibm_writer
   assign launched_map = !current_fast_pending_q ? current_launched_q :
       (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
   assign enqueue_fire = current_active_q && final_now && !current_enqueue_done_q &&
-      !(current_first && fast_ok);
+      !(fwd_first && fast_ok);
   assign live_map = final_fwd.drop ? '0 : final_fwd.port_map;
   // A stop counts against a frame that is still arriving. One that has ended
   // before it only loses its queued copies while the port is stopped.
@@ -380,10 +362,11 @@ module tg_ibm_writer
 
   // Closed frame. A frame whose next header comes before its final result
   // has ended short of the decision point, so it is bad. The header releases
-  // it unqueued, and its results only launch and stomp its fast-path copies
-  // through the bypass unit it was collected in. A result that has not come
-  // within PREVIOUS_WAIT_CYCLES of its SOF, or a second closed frame, ends
-  // the wait so that the bypass unit never holds its end beat for good.
+  // it unqueued. Copies it launched before (a 10G early result) wait in its
+  // bypass unit for the final result, which stomps those outside its map. A
+  // result that has not come within PREVIOUS_WAIT_CYCLES of its SOF, or a
+  // second closed frame, ends the wait so that the unit never holds its end
+  // beat for good.
   localparam int unsigned PREVIOUS_WAIT_CYCLES = 32;
 
   logic close_now;
@@ -401,8 +384,8 @@ module tg_ibm_writer
       (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
   assign previous_live = previous_final ? (fwd.drop ? '0 : fwd.port_map) :
       previous_final_known_q ? previous_live_q : '0;
-  assign bypass_previous_decide = previous_open_q && (previous_force ||
-      ((previous_final || previous_final_known_q) && !(previous_first && fast_ok)));
+  assign bypass_previous_decide = previous_open_q &&
+      (previous_force || previous_final || previous_final_known_q);
   assign bypass_previous_stomp = previous_launched & ~previous_live;
 
   assign decision_stomp_map =
@@ -510,7 +493,7 @@ module tg_ibm_writer
         current_stopped_q <= 1'b1;
       end
 
-      if (current_first) begin
+      if (fwd_first) begin
         current_first_seen_q   <= 1'b1;
         current_first_early_q  <= !fwd.final_decision;
         current_fast_pending_q <= fast_ok;
@@ -563,22 +546,13 @@ module tg_ibm_writer
     if (!rst_n) begin
       previous_owed_q <= 1'b0;
       previous_open_q <= 1'b0;
-      previous_first_seen_q <= 1'b0;
       previous_first_early_q <= 1'b0;
       previous_fast_pending_q <= 1'b0;
       previous_launched_q <= '0;
       previous_final_known_q <= 1'b0;
       previous_live_q <= '0;
-      previous_speed_q <= SPEED_10G;
-      previous_cut_through_q <= 1'b0;
       previous_sof_cycle_q <= '0;
-      previous_rise_hold_q <= 1'b0;
     end else begin
-      if (previous_first) begin
-        previous_first_seen_q   <= 1'b1;
-        previous_first_early_q  <= !fwd.final_decision;
-        previous_fast_pending_q <= fast_ok;
-      end
       if (previous_fast_pending_q) begin
         previous_fast_pending_q <= 1'b0;
         previous_launched_q <= previous_launched;
@@ -598,16 +572,12 @@ module tg_ibm_writer
       if (close_now) begin
         previous_owed_q <= !final_now;
         previous_open_q <= 1'b1;
-        previous_first_seen_q <= current_first_seen_q || current_first;
-        previous_first_early_q <= current_first ? !fwd.final_decision : current_first_early_q;
-        previous_fast_pending_q <= current_first && fast_ok;
+        previous_first_early_q <= fwd_first ? !fwd.final_decision : current_first_early_q;
+        previous_fast_pending_q <= fwd_first && fast_ok;
         previous_launched_q <= launched_map;
         previous_final_known_q <= final_now;
         previous_live_q <= live_map;
-        previous_speed_q <= current_speed_q;
-        previous_cut_through_q <= current_cut_through_q;
         previous_sof_cycle_q <= current_sof_cycle_q;
-        previous_rise_hold_q <= current_rise_hold_q;
       end
     end
   end

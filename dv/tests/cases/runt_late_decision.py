@@ -4,7 +4,9 @@ Port 2 at 25G sends a runt of 31 to 51 bytes to the station on port 1, or a 64-b
 a code error at byte 42, and right behind it a good 134-byte frame to the station on port 0.
 The runt's decision trails its end, so it must still be the runt's: the runt is dropped and
 counted once, and the next frame takes the fast path to port 0 alone. Port 3 keeps port 1 busy
-with back-to-back frames, so that no copy of a runt takes the fast path.
+with back-to-back frames, so that no copy of a runt could take the fast path. With busy unset
+port 1 is idle, and a runt's copy may leave stomped or be dropped, since its verdict comes
+before its decision (Receive).
 """
 
 from common import COUNTERS, configure, new_case, source, station
@@ -54,7 +56,7 @@ def build(seed, name="runt_late_decision", busy=True):
     for length, lane, code_error, gap in trials:
         body = packets.test_frame(station(RUNT_EGRESS), source(INGRESS), 64, tag)
         short = stimulus.frame(INGRESS, cycle, eth.with_fcs(body[:length - 4]), lane=lane,
-                               fcs=False, code_error=code_error)
+                               fcs=False, code_error=code_error, must=busy)
         tag += 1
         # It starts in the first lane 0 or 8 from that cycle that follows the short frame's /T/
         data = packets.test_frame(station(NEXT_EGRESS), source(INGRESS), NEXT_LENGTH, tag)
