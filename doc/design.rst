@@ -438,8 +438,11 @@ at enqueue while the ingress's CPU queue holds ``CPU_PAGE_LIMIT`` pages or
 more.
 
 Order per ingress, egress and class follows from the queues being FIFOs and
-from three rules. The fast path to an egress needs zero queued copies of the
-same class from that ingress to that egress. A unicast frame goes to the
+from three rules. The fast path to an egress needs zero queued copies from that
+ingress to that egress, of either class. Order alone would only need the
+frame's own class, but the interface's idle rule counts every copy decided
+earlier, so the writer ORs the VOQ map with both maps of the multicast queue.
+A unicast frame goes to the
 multicast queue, behind the flood, while any unicast-class copy for its egress
 (flooded or diverted earlier) is still there. A queued flooded copy waits until
 the unicast queue to its egress is empty.
@@ -469,7 +472,34 @@ few cycles of the frame's end at the receive pins, and the next frame is
 decided no earlier than seven cycles after its own /S/. The writer asks for the
 fast path only while neither unit holds the stream, so if the two ever met, the
 later frame would be read from the buffer rather than mixed into the earlier
-one. Each read stream sends a header beat and then data, never ahead of the
+one.
+
+A runt, or a frame cut short by a code error or a port stop, can end before
+its own lookup result, and then the next frame's header comes first. The
+lookup answers frames in order, so the writer closes the short frame at that
+header and keeps a small record of it. Every result up to that frame's final
+one is the closed frame's. The frame is bad and its verdict came before its
+decision, so it takes no fast path, its buffered copies are never queued, and
+the header releases its pages at once. Only copies that a 10G early result
+launched before the close are still open. They wait in the bypass unit that
+collected the frame, and the final result stomps those outside its map and
+lets their end beats go. The new frame's own results follow, and its fast
+path finds the bypass stream free. For example, a 31-byte frame at 25G with
+/S/ in cycle 0 ends in cycle 3 and is decided in cycle 7 or 8, while the next
+frame's /S/ can come in cycle 5. If a second short frame were closed while the
+first still waited, or a result never came within 32 cycles of the SOF, the
+writer would end the older record and stomp its launched copies.
+``a_final_before_header`` in ``tg_ibm_chk`` asserts that neither happens and
+that a frame is closed only when it ended bad.
+
+A runt decided just before the next frame's header is not closed. It takes the
+fast path like any frame, and its stomped copy can still hold stream 3 when
+the next frame is decided. With a runt of 49 to 51 bytes and the next /S/ 6 or
+7 cycles after its own, the next frame is then read from the buffer and leaves
+about 13 cycles after its launch cycle, which misses the latency target
+(``runt_late_decision_idle`` shows it). This is not mended.
+
+Each read stream sends a header beat and then data, never ahead of the
 writer, and is paced by credits from its egress FIFOs. A read stream is
 admitted only while the line rates of the ingress's active read streams add up
 to at most 37.5 Gb/s, which leaves room for header beats and bank conflicts.
@@ -489,7 +519,9 @@ line. The reader puts the margin, ``prefill_words``, on the header beat, and
 the egress launches the copy once its FIFO holds that many words or the end
 beat. The margin covers a frame of the ingress MTU, whose length we do not know
 while it is still arriving, at the read rate that is left to the stream in the
-worst case.
+worst case. For a frame from the CPU we take MTU 9,216 instead, whatever the
+CPU port's ``PORT_MTU``, because the inject header allows up to 9,212 bytes
+plus the FCS and admission of CPU frames does not look at the MTU.
 
 That rate follows from the crossbar input, which takes one beat a cycle. The
 bypass goes first and takes at most 68% of the cycles at a 25G ingress (65-byte
@@ -1706,6 +1738,15 @@ A's last beats have crossed. They are dropped, the connection passes to B
 still marked, and B's header is dropped and counted as it arrives. When B's
 end beat has entered the crossbar the egress goes idle, the mark clears, and
 the next grant to port 5 is a copy queued after the restart.
+
+As an ingress, the writer marks a frame that sees its port stopped between
+its header and its end beat. Such a frame is bad, and the receive MAC counts
+it as a code error. The writer queues none of its copies and counts no VLAN
+drop for it, also when the port has restarted by its decision. Without the
+mark, a frame cut before its tag arrived would be decided as untagged, in the
+port's own VLAN, and a frame of a VLAN the port is not in would count twice. A
+frame that ended before the stop but is decided while the port is stopped
+still counts its VLAN drop and loses only its queued copies.
 
 The CPU egress has no framer to flush. Its FIFO drops a frame at the header
 beat that arrives while the port is stopped, and rolls back the frame it was

@@ -106,6 +106,10 @@ CASES += ("ptp_commit_queued",)
 # Legal inputs on which bound checkers once fired: pulses restarted or rewritten, oversize
 # frames, a stalled CPU at its page limit and a stopped time base
 CASES += ("pps_pulse_restart", "oversize_random", "cpu_limit_order", "timebase_frozen")
+# Runts decided after the next frame's header, ports stopped before a decision, and injects
+# longer than the CPU port's MTU
+CASES += ("runt_late_decision", "runt_late_decision_idle", "stop_before_decision",
+          "inject_beyond_cpu_mtu")
 
 
 # Build size and measured seconds of each case, which set the order in which make

@@ -116,6 +116,8 @@ module tg_ibm
   tg_meta_t bypass_meta;
   logic bypass_decide;
   logic [NUM_XPORTS-1:0] bypass_stomp;
+  logic bypass_previous_decide;
+  logic [NUM_XPORTS-1:0] bypass_previous_stomp;
   logic bypass_active;
   logic bypass_out_valid;
   tg_xin_t bypass_out;
@@ -179,6 +181,8 @@ module tg_ibm
       .bypass_meta(bypass_meta),
       .bypass_decide(bypass_decide),
       .bypass_stomp(bypass_stomp),
+      .bypass_previous_decide(bypass_previous_decide),
+      .bypass_previous_stomp(bypass_previous_stomp),
       .free_init_done(free_init_done),
       .free_count(free_count),
       .free_head_page(free_head_page),
@@ -232,7 +236,8 @@ module tg_ibm
   end
 
   // The writer's requests and decisions are for the frame of the selected
-  // unit, also in the cycle a new header arrives
+  // unit, also in the cycle a new header arrives. The final decision of a
+  // frame closed before it goes to the other unit, which collected it.
   for (genvar unit = 0; unit < BYPASSES; unit++) begin : g_bypass
     logic selected;
 
@@ -248,8 +253,8 @@ module tg_ibm
         .bypass_abandon(bypass_abandon && selected),
         .bypass_meta(bypass_meta),
         .fast_grant_valid(arb_ibm_grant.valid && arb_ibm_grant.fast),
-        .bypass_decide(bypass_decide && selected),
-        .bypass_stomp(bypass_stomp),
+        .bypass_decide(selected ? bypass_decide : bypass_previous_decide),
+        .bypass_stomp(selected ? bypass_stomp : bypass_previous_stomp),
         .bypass_collecting(unit_collecting[unit]),
         .bypass_active(unit_active[unit]),
         .bypass_out_valid(unit_out_valid[unit]),

@@ -45,6 +45,8 @@ module tg_ibm_writer
     output tg_meta_t bypass_meta,
     output logic bypass_decide,
     output logic [NUM_XPORTS-1:0] bypass_stomp,
+    output logic bypass_previous_decide,
+    output logic [NUM_XPORTS-1:0] bypass_previous_stomp,
 
     // Free list
     input logic free_init_done,
@@ -110,6 +112,17 @@ module tg_ibm_writer
   tg_fwd_t current_final_q;
   // verilator lint_on UNUSEDSIGNAL
   logic current_enqueue_done_q;
+  logic current_stopped_q;
+
+  // Frame closed by the next header before its final result came
+  logic previous_owed_q;
+  logic previous_open_q;
+  logic previous_first_early_q;
+  logic previous_fast_pending_q;
+  logic [NUM_XPORTS-1:0] previous_launched_q;
+  logic previous_final_known_q;
+  logic [NUM_XPORTS-1:0] previous_live_q;
+  logic [CYCLE_W-1:0] previous_sof_cycle_q;
 
   // Page walk of a frame freed while it is written
   logic walk_started_q;
@@ -156,8 +169,14 @@ module tg_ibm_writer
   assign mtu_sum   = (LEN_W + 1)'(cfg.mtu) + (LEN_W + 1)'(16 + 255);
   assign mtu_pages = NEED_W'(mtu_sum >> 8);
 
-  // A frame of the MTU takes ceil(MTU / 16) words plus its header
-  assign mtu_words = WORD_CNT_W'(((LEN_W + 1)'(cfg.mtu) + (LEN_W + 1)'(31)) >> 4);
+  // A frame of the MTU takes ceil(MTU / 16) words plus its header. An injected
+  // frame may be as long as MTU_MAX whatever the CPU port's MTU, so the prefill
+  // of CPU frames is worked out for MTU_MAX.
+  if (IS_CPU) begin : g_mtu_words_cpu
+    assign mtu_words = WORD_CNT_W'((MTU_MAX + 31) >> 4);
+  end else begin : g_mtu_words_port
+    assign mtu_words = WORD_CNT_W'(((LEN_W + 1)'(cfg.mtu) + (LEN_W + 1)'(31)) >> 4);
+  end
   if (IS_CPU) begin : g_admit_cpu
     assign admit = free_init_done && !in_reset && (free_count != '0);
   end else begin : g_admit_port
@@ -216,6 +235,7 @@ module tg_ibm_writer
   // Fast-path request
   logic fwd_first;
   logic fwd_final;
+  logic previous_final;
   logic fast_ok;
   logic [NUM_XPORTS-1:0] speed_match_map;
   logic [NUM_XPORTS-1:0] class_busy_map;
@@ -232,10 +252,17 @@ module tg_ibm_writer
     end
   end
 
-  assign fwd_first = fwd.valid && current_active_q && !current_first_seen_q;
-  assign fwd_final = fwd.valid && fwd.final_decision && current_active_q && !current_final_known_q;
+  // Results come in frame order. While a closed frame still owes its final
+  // result, every result is that frame's. Such a frame ended bad before its
+  // decision, so those results ask for no fast path.
+  assign fwd_first = fwd.valid && !previous_owed_q && current_active_q && !current_first_seen_q;
+  assign fwd_final = fwd.valid && fwd.final_decision && !previous_owed_q && current_active_q &&
+      !current_final_known_q;
+  assign previous_final = fwd.valid && fwd.final_decision && previous_owed_q;
+
+  // Every queued copy of this ingress keeps its egress busy, whatever its class
   assign speed_match_map = (current_speed_q == SPEED_25G) ? egress_fast_map : ~egress_fast_map;
-  assign class_busy_map = fwd.mc_class ? mc_queue_mc_map : (voq_busy_map | mc_queue_uc_map);
+  assign class_busy_map = voq_busy_map | mc_queue_uc_map | mc_queue_mc_map;
   assign fast_map = fwd.port_map & ~CPU_BIT & speed_match_map & egress_enable_map & ~class_busy_map;
   // The bypass is cut-through, so a store-and-forward ingress never asks for it.
   // The arbiter grants only where its speed map of D - 2 gives the egress the
@@ -277,6 +304,8 @@ module tg_ibm_writer
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_XPORTS-1:0] launched_map;
   logic enqueue_fire;
+  logic stop_in_frame;
+  logic frame_cut;
   logic [NUM_XPORTS-1:0] live_map;
   logic [NUM_XPORTS-1:0] queued_map;
   logic [NUM_XPORTS-1:0] rest_map;
@@ -295,7 +324,11 @@ module tg_ibm_writer
   assign enqueue_fire = current_active_q && final_now && !current_enqueue_done_q &&
       !(fwd_first && fast_ok);
   assign live_map = final_fwd.drop ? '0 : final_fwd.port_map;
-  assign queued_map = in_reset ? '0 : (live_map & ~launched_map);
+  // A stop counts against a frame that is still arriving. One that has ended
+  // before it only loses its queued copies while the port is stopped.
+  assign stop_in_frame = in_reset && current_active_q && !current_eop_seen_q;
+  assign frame_cut = current_stopped_q || stop_in_frame;
+  assign queued_map = (in_reset || frame_cut) ? '0 : (live_map & ~launched_map);
   assign cpu_copy = queued_map[CPU_PORT];
   assign rest_map = queued_map & ~CPU_BIT;
   assign rest_minus_one = rest_map - NUM_XPORTS'(1);
@@ -329,10 +362,42 @@ module tg_ibm_writer
   assign bypass_decide = enqueue_fire;
   assign bypass_stomp = launched_map & ~live_map;
 
-  assign drop_vlan = enqueue_fire && final_fwd.drop;
+  // A frame cut by its port's stop counts as a code error alone
+  assign drop_vlan = enqueue_fire && final_fwd.drop && !frame_cut;
   assign drop_admission = enqueue_fire && !current_admitted_q && (queued_map != '0);
   assign drop_cpu_limit = enqueue_fire && current_admitted_q && cpu_copy && cpu_over;
-  assign decision_stomp_map = (enqueue_fire && current_first_early_q) ? bypass_stomp : '0;
+
+  // Closed frame. A frame whose next header comes before its final result
+  // has ended short of the decision point, so it is bad. The header releases
+  // it unqueued. Copies it launched before (a 10G early result) wait in its
+  // bypass unit for the final result, which stomps those outside its map. A
+  // result that has not come within PREVIOUS_WAIT_CYCLES of its SOF, or a
+  // second closed frame, ends the wait so that the unit never holds its end
+  // beat for good.
+  localparam int unsigned PREVIOUS_WAIT_CYCLES = 32;
+
+  logic close_now;
+  logic previous_expired;
+  logic previous_force;
+  logic [NUM_XPORTS-1:0] previous_launched;
+  logic [NUM_XPORTS-1:0] previous_live;
+  logic [CYCLE_W-1:0] previous_age;
+
+  assign close_now = rx_header && current_active_q && !current_enqueue_done_q && !enqueue_fire;
+  assign previous_age = cycle_now - previous_sof_cycle_q;
+  assign previous_expired = previous_owed_q && (previous_age >= CYCLE_W'(PREVIOUS_WAIT_CYCLES));
+  assign previous_force = previous_expired || rx_header;
+  assign previous_launched = !previous_fast_pending_q ? previous_launched_q :
+      (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
+  assign previous_live = previous_final ? (fwd.drop ? '0 : fwd.port_map) :
+      previous_final_known_q ? previous_live_q : '0;
+  assign bypass_previous_decide = previous_open_q &&
+      (previous_force || previous_final || previous_final_known_q);
+  assign bypass_previous_stomp = previous_launched & ~previous_live;
+
+  assign decision_stomp_map =
+      ((enqueue_fire && current_first_early_q) ? bypass_stomp : '0) |
+      ((bypass_previous_decide && previous_first_early_q) ? bypass_previous_stomp : '0);
 
   // Writer reference release
   logic release_fire;
@@ -340,7 +405,7 @@ module tg_ibm_writer
 
   assign eop_commit_now = commit_valid_q && commit_eop_q;
   assign release_fire = current_active_q && current_admitted_q &&
-      (current_enqueue_done_q || enqueue_fire) && !current_released_q &&
+      (current_enqueue_done_q || enqueue_fire || close_now) && !current_released_q &&
       (current_eop_committed_q || eop_commit_now);
   assign release_event.valid = release_fire;
   assign release_event.frame = current_frame_q;
@@ -399,6 +464,7 @@ module tg_ibm_writer
       current_final_known_q <= 1'b0;
       current_final_q <= '0;
       current_enqueue_done_q <= 1'b0;
+      current_stopped_q <= 1'b0;
       walk_started_q <= 1'b0;
       walk_page_q <= '0;
     end else begin
@@ -428,6 +494,10 @@ module tg_ibm_writer
       end
       if (release_fire) begin
         current_released_q <= 1'b1;
+      end
+
+      if (stop_in_frame) begin
+        current_stopped_q <= 1'b1;
       end
 
       if (fwd_first) begin
@@ -472,7 +542,49 @@ module tg_ibm_writer
         current_final_known_q <= 1'b0;
         current_final_q <= '0;
         current_enqueue_done_q <= 1'b0;
+        current_stopped_q <= in_reset;
         walk_started_q <= 1'b0;
+      end
+    end
+  end
+
+  // Closed frame state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_owed_q <= 1'b0;
+      previous_open_q <= 1'b0;
+      previous_first_early_q <= 1'b0;
+      previous_fast_pending_q <= 1'b0;
+      previous_launched_q <= '0;
+      previous_final_known_q <= 1'b0;
+      previous_live_q <= '0;
+      previous_sof_cycle_q <= '0;
+    end else begin
+      if (previous_fast_pending_q) begin
+        previous_fast_pending_q <= 1'b0;
+        previous_launched_q <= previous_launched;
+      end
+      if (previous_final) begin
+        previous_owed_q <= 1'b0;
+        previous_final_known_q <= 1'b1;
+        previous_live_q <= previous_live;
+      end
+      if (bypass_previous_decide) begin
+        previous_owed_q <= 1'b0;
+        previous_open_q <= 1'b0;
+      end
+
+      // The closing header hands over the frame's own decision state,
+      // including a result or grant that comes in that very cycle
+      if (close_now) begin
+        previous_owed_q <= !final_now;
+        previous_open_q <= 1'b1;
+        previous_first_early_q <= fwd_first ? !fwd.final_decision : current_first_early_q;
+        previous_fast_pending_q <= fwd_first && fast_ok;
+        previous_launched_q <= launched_map;
+        previous_final_known_q <= final_now;
+        previous_live_q <= live_map;
+        previous_sof_cycle_q <= current_sof_cycle_q;
       end
     end
   end
