@@ -7,6 +7,7 @@ from . import registers as reg
 from . import timebase as tb
 from . import speed
 from .learning import EVENT_FULL, EVENT_LEARNED, Ambiguous, decode_event
+from .stimulus import START_INSIDE
 from .switch import NEAR_REQUEST, Switch
 from .timekeeping import TimeKeeping
 
@@ -454,6 +455,9 @@ class Expected:
             return
         if self.cut_by_stop(record["port"], sof, eof):
             record = dict(record, code_error=0)
+        if record["code_error"] == START_INSIDE:
+            # A /S/ in place of /T/ is a code error at the frame's last byte
+            record = dict(record, code_error=len(record["data"]) // 2 - 1)
         window = [done for done, first, last in self.table_windows if first <= sof <= last]
         model = copying.deepcopy(self.switch) if window else None
         straddled = [(old, new) for done, old, new in self.forward_changes

@@ -7,6 +7,9 @@ from . import registers as reg
 from .ethernet import with_fcs
 
 RESET_CYCLES = 16
+# code_error of a frame whose data ends with the /S/ of the next frame of its port in place of
+# /T/. Its data must end just before lane 0 or 8.
+START_INSIDE = -2
 
 
 class Stimulus:

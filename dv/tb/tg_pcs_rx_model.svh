@@ -3,6 +3,9 @@ class tg_pcs_rx_model;
   localparam int PREAMBLE_BYTES = 8;
   localparam int IPG_BYTES = 12;
   localparam int DEFICIT_MAX = 7;
+  // A code_error of this value ends the frame after its data with the /S/ of the next frame
+  // of the queue instead of /T/, so the data must end just before lane 0 or 8
+  localparam int START_INSIDE = -2;
 
   int port;
   int speed;
@@ -12,6 +15,8 @@ class tg_pcs_rx_model;
   int position;
   int gap;
   int deficit;
+  // The frame that just ended asks for the next one to start in the next lane
+  bit start_next;
   // Speed taken at the first frame gap from switch_at on
   int next_speed;
   longint unsigned switch_at;
@@ -25,6 +30,7 @@ class tg_pcs_rx_model;
     current = null;
     gap = 1000;
     deficit = 0;
+    start_next = 1'b0;
   endfunction
 
   function bit busy();
@@ -84,7 +90,12 @@ class tg_pcs_rx_model;
     if (!pattern_valid(cycle, speed, phase)) return 1'b0;
 
     for (int lane = 0; lane < LANES; lane++) begin
-      if (current == null && (lane == 0 || lane == 8) && start_here(cycle, lane)) begin
+      if (current == null && start_next && queue.size() != 0 && (lane == 0 || lane == 8)) begin
+        current    = queue.pop_front();
+        position   = 0;
+        start_next = 1'b0;
+        $fdisplay(log_fd, "rx %0d %0d %0d %0d", current.id, port, cycle, lane);
+      end else if (current == null && (lane == 0 || lane == 8) && start_here(cycle, lane)) begin
         current  = queue.pop_front();
         position = 0;
         deficit  = deficit + IPG_BYTES - gap;
@@ -96,7 +107,13 @@ class tg_pcs_rx_model;
         data[8*lane+:8] = value;
         control[lane]   = flag;
         position++;
-        if (position == PREAMBLE_BYTES + current.data.size() + 1) begin
+        if (current.code_error == START_INSIDE
+            && position == PREAMBLE_BYTES + current.data.size()) begin
+          $fdisplay(log_fd, "rxend %0d %0d", current.id, cycle);
+          current    = null;
+          start_next = 1'b1;
+          gap        = 0;
+        end else if (position == PREAMBLE_BYTES + current.data.size() + 1) begin
           $fdisplay(log_fd, "rxend %0d %0d", current.id, cycle);
           current = null;
           gap = 1;
