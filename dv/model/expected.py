@@ -38,6 +38,8 @@ class Expected:
         self.switch = Switch(self.num_ports, tx_phase, rx_phase)
         self.switch.defer_receive_commit = True
         self.switch.unsure_early_launch = bool(scenario.get("notes", {}).get("unsure_early_launch"))
+        self.switch.verdict_before_decision = bool(
+            scenario.get("notes", {}).get("verdict_before_decision"))
         if scenario.get("notes", {}).get("speed_rule"):
             self.switch.receive_rise = speed.ReceiveRise()
         self.copies = []

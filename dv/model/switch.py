@@ -167,6 +167,9 @@ class Switch:
         # Where the model's schedule cannot tell whether an egress was idle, a copy that only
         # the 10G early decision names may have been launched and stomped, or never sent
         self.unsure_early_launch = False
+        # A bad frame whose end reaches the pins before its decision cycle may have its verdict
+        # before its fast-path grant, so its fast-path copies may be dropped instead of stomped
+        self.verdict_before_decision = False
         # Event messages to the CPU, kept across block resets
         self.events = []
         self.reset()
@@ -513,6 +516,15 @@ class Switch:
         ptp_ok = eth.ptp_correctable(frame)
         decided = tb.strobe_after(sof, tb.DECISION_VALID[in_speed], in_speed,
                                   self.rx_phase.get(ingress, 0)) + tb.DECISION_DELAY
+        verdict_early = False
+        if self.verdict_before_decision and error is not None:
+            end = eof
+            if 0 <= record["code_error"] < len(frame):
+                # The first control character ends what the MAC can trust
+                word = ((8 if lane8 else 0) + 8 + record["code_error"]) // 16
+                end = min(end, tb.strobe_after(sof, word, in_speed,
+                                               self.rx_phase.get(ingress, 0)))
+            verdict_early = end < decided
 
         for egress in range(self.num_ports):
             in_final = (final_map >> egress) & 1
@@ -582,7 +594,7 @@ class Switch:
                     self.egress_free[egress] = max(self.egress_free[egress], sof)
                     self.egress_idle_from[egress] = None
                     continue
-                if not fast:
+                if not fast or verdict_early:
                     copy.must = False
             if not in_final:
                 copy.stomp = True

@@ -93,6 +93,8 @@ CASES += ("meet_random",)
 CASES += ("chaos_speed_stop",)
 # A 10G ingress stopped at every phase of its fast-path copy's words
 CASES += ("stop_ingress_cut_10g",)
+# A frame that ends before its decision, followed closely by a frame to another egress
+CASES += ("runt_next_decision",)
 
 
 # Build size and measured seconds of each case, which set the order in which make

@@ -3,6 +3,7 @@
 import random
 
 from model import packets
+from model import registers as reg
 from model.stimulus import Stimulus
 from model import timebase as tb
 
@@ -68,3 +69,14 @@ def cpu_waits(tally, log, scenario, arrivals):
     if not waits:
         tally.check("cpu-wait", False, "no CPU copy was delivered")
     return sorted(waits)
+
+
+def counter_values(log):
+    """{(port, counter name): value} of every 64-bit counter read, the last read of each."""
+    reads = [read for read in log.reads if reg.CNT_BASE <= read[2] < reg.CNT_BASE + 0x4000]
+    values = {}
+    for low, high in zip(reads[0::2], reads[1::2]):
+        port, offset = divmod(low[2] - reg.CNT_BASE, reg.CNT_STRIDE)
+        if high[2] == low[2] + 4 and offset // 8 < len(reg.COUNTERS):
+            values[(port, reg.COUNTERS[offset // 8])] = low[3] | (high[3] << 32)
+    return values
