@@ -95,6 +95,8 @@ CASES += ("chaos_speed_stop",)
 CASES += ("stop_ingress_cut_10g",)
 # A frame that ends before its decision, followed closely by a frame to another egress
 CASES += ("runt_next_decision",)
+# A /S/ inside a frame, in either lane
+CASES += ("start_inside_frame",)
 
 
 # Build size and measured seconds of each case, which set the order in which make

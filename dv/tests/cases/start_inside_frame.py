@@ -1,0 +1,69 @@
+"""A /S/ inside a frame ends it with a code error and starts the next frame.
+
+A 25G cut-through ingress sends a 150-byte frame to the station behind port 1 whose data stops
+after 48 to 120 bytes with the /S/ of a good 100-byte frame to the same station, in lane 0 or
+lane 8, with no /T/ in between. The first frame counts as a code error and its copy leaves
+stomped or not at all. The second is received, counted and forwarded like any other frame.
+"""
+
+from common import COUNTERS, configure, new_case, source, station, unicast_entries
+from model import packets
+from model import timebase as tb
+from model.ethernet import with_fcs
+from model.stimulus import START_INSIDE
+
+INGRESS = 0
+EGRESS = 1
+MTU = 300
+CUT_SIZE = 150
+NEXT_SIZE = 100
+# Bytes of the cut frame before the /S/, each a multiple of eight so that /S/ is in lane 0 or 8
+CUT_AFTER = range(48, 121, 8)
+LANES = (0, 8)
+PERIOD = 400
+
+
+def build(seed):
+    stimulus, rng = new_case("start_inside_frame", 4, seed)
+    stimulus.set_speed(INGRESS, tb.SPEED_25G, rx_phase=rng.randrange(tb.PATTERN_PERIOD))
+    stimulus.notes["verdict_before_decision"] = True
+    # Runs on past a bound checker's report, so that every trial is seen
+    stimulus.notes["error_limit"] = 1000
+    configure(stimulus, per_port={INGRESS: {"mtu": MTU}})
+    unicast_entries(stimulus, (EGRESS,))
+    stimulus.go()
+
+    trials = [(cut, lane) for cut in CUT_AFTER for lane in LANES]
+    rng.shuffle(trials)
+    tag = 0
+    cycle = 100
+    pairs = []
+    for cut, lane in trials:
+        start = cycle + rng.randrange(tb.PATTERN_PERIOD)
+        data = with_fcs(packets.test_frame(station(EGRESS), source(INGRESS), CUT_SIZE, tag))
+        first = stimulus.frame(INGRESS, start, data[:cut], lane=lane, fcs=False,
+                               code_error=START_INSIDE)
+        tag += 1
+        data = packets.test_frame(station(EGRESS), source(INGRESS), NEXT_SIZE, tag)
+        second = stimulus.frame(INGRESS, start, data, lane=-1)
+        tag += 1
+        pairs.append((first, second, cut, lane))
+        cycle += PERIOD
+    stimulus.notes["pairs"] = pairs
+    stimulus.read_counters(range(stimulus.num_ports), COUNTERS + ("drop_admission",),
+                           cycle=cycle + 500)
+    return stimulus
+
+
+def check(tally, expected, log, matcher, scenario):
+    """The frame that each /S/ starts left port 1, and started where the testbench put it."""
+    sent = {copy.frame_id for copy, _ in matcher.matched}
+    for first, second, cut, lane in scenario["notes"]["pairs"]:
+        _, sof, _ = log.rx.get(first, (None, None, None))
+        _, inner_sof, inner_lane = log.rx.get(second, (None, None, None))
+        tally.check("start-inside", inner_lane == (lane + 8 + cut) % 16,
+                    f"frame {second} started in lane {inner_lane}, not right after the cut")
+        tally.check("start-inside", second in sent,
+                    f"frame {first} (/S/ {sof} lane {lane}) cut after {cut} bytes by the /S/ of "
+                    f"frame {second} in lane {inner_lane} at {inner_sof}: frame {second} never "
+                    f"left port {EGRESS}")
