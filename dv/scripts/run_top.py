@@ -97,6 +97,8 @@ CASES += ("stop_ingress_cut_10g",)
 CASES += ("runt_next_decision",)
 # A /S/ inside a frame, in either lane
 CASES += ("start_inside_frame",)
+# A frame of exactly its MTU into the last pages that the MTU reserves
+CASES += ("mtu_frame_last_pages",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
