@@ -99,6 +99,8 @@ CASES += ("runt_next_decision",)
 CASES += ("start_inside_frame",)
 # A frame of exactly its MTU into the last pages that the MTU reserves
 CASES += ("mtu_frame_last_pages",)
+# Frames injected longer than the CPU port's MTU, to egresses of both speeds
+CASES += ("inject_over_cpu_mtu", "inject_jumbo_reset_mtu")
 
 
 # Build size and measured seconds of each case, which set the order in which make
