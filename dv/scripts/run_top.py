@@ -101,6 +101,8 @@ CASES += ("start_inside_frame",)
 CASES += ("mtu_frame_last_pages",)
 # Frames injected longer than the CPU port's MTU, to egresses of both speeds
 CASES += ("inject_over_cpu_mtu", "inject_jumbo_reset_mtu")
+# Back-to-back jumbo frames from one ingress to one idle egress
+CASES += ("jumbo_back_to_back",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
