@@ -101,6 +101,8 @@ CASES += ("start_inside_frame",)
 CASES += ("mtu_frame_last_pages",)
 # Frames injected longer than the CPU port's MTU, to egresses of both speeds
 CASES += ("inject_over_cpu_mtu", "inject_jumbo_reset_mtu")
+# A multicast frame behind a queued unicast copy of its ingress to the same egress
+CASES += ("fastpath_queued_unicast_first",)
 # Back-to-back jumbo frames from one ingress to one idle egress
 CASES += ("jumbo_back_to_back",)
 
