@@ -2,16 +2,15 @@
 
 This is the other direction of fastpath_queued_other_class. Ingress 0 sends unicast frame B to
 egress 6 while a 1,518-byte frame from ingress 4 keeps egress 6 busy, so B is queued, then
-multicast frame C to a group on egress 6 right behind B. B waits in one of two places:
+multicast frame C to a group on egress 6. B waits in one of two places:
 
 * in its unicast queue, with CUT_WORDS at its maximum so that the 1,518-byte B is eligible only
-  once whole, which is about when C is decided;
+  once whole, and C follows B after 0 to 114 cycles.
 * in the multicast queue, behind a flooded frame A of the same VLAN whose copy to egress 5 waits
-  for a jumbo frame from ingress 7.
+  for a jumbo frame from ingress 7, and C is sent at a swept offset.
 
 While B, decided before C, has not had its /T/ taken by D - 2 of C, egress 6 is busy for C and C
-must be read from the buffer. The blocker's length is swept so that egress 6 is otherwise idle
-in some rounds.
+must be read from the buffer.
 """
 
 from common import COUNTERS, configure, frame_cycles, new_case, source, station
