@@ -27,6 +27,8 @@ PERIOD = 1400
 def build(seed):
     stimulus, rng = new_case("mtu_frame_last_pages", 4, seed,
                              speeds={EGRESS: SPEED_10G, BLOCKER: SPEED_10G})
+    # Runs on past a bound checker's report, so that every round is seen
+    stimulus.notes["error_limit"] = 1000
     per_port = {port: {"mtu": mtu} for port, mtu, _ in SETUPS}
     configure(stimulus, per_port=per_port)
     unicast_entries(stimulus, (EGRESS,))
