@@ -21,6 +21,8 @@ PERIOD = 12000
 
 def build(seed):
     stimulus, rng = new_case("jumbo_back_to_back", 8, seed)
+    # Runs on past a bound checker's report, so that both bursts are seen
+    stimulus.notes["error_limit"] = 1000
     configure(stimulus, mtu=JUMBO)
     unicast_entries(stimulus, range(stimulus.num_ports))
     stimulus.go()
