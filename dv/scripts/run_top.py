@@ -95,8 +95,8 @@ CASES += ("chaos_speed_stop",)
 CASES += ("stop_ingress_cut_10g",)
 # A frame that ends before its decision, followed closely by a frame to another egress
 CASES += ("runt_next_decision",)
-# A /S/ inside a frame, in either lane
-CASES += ("start_inside_frame",)
+# A /S/ inside a frame, in either lane, also one that ends the frame before its decision
+CASES += ("start_inside_frame", "start_inside_runt")
 # A frame of exactly its MTU into the last pages that the MTU reserves
 CASES += ("mtu_frame_last_pages",)
 # Frames injected longer than the CPU port's MTU, to egresses of both speeds

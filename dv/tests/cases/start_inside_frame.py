@@ -1,9 +1,10 @@
 """A /S/ inside a frame ends it with a code error and starts the next frame.
 
 A 25G cut-through ingress sends a 150-byte frame to the station behind port 1 whose data stops
-after 48 to 120 bytes with the /S/ of a good 100-byte frame to the same station, in lane 0 or
+after 56 to 120 bytes with the /S/ of a good 100-byte frame to the same station, in lane 0 or
 lane 8, with no /T/ in between. The first frame counts as a code error and its copy leaves
 stomped or not at all. The second is received, counted and forwarded like any other frame.
+start_inside_runt cuts the first frame shorter, so that it also ends before its decision.
 """
 
 from common import COUNTERS, configure, new_case, source, station, unicast_entries
@@ -18,13 +19,13 @@ MTU = 300
 CUT_SIZE = 150
 NEXT_SIZE = 100
 # Bytes of the cut frame before the /S/, each a multiple of eight so that /S/ is in lane 0 or 8
-CUT_AFTER = range(48, 121, 8)
+CUT_AFTER = range(56, 121, 8)
 LANES = (0, 8)
 PERIOD = 400
 
 
-def build(seed):
-    stimulus, rng = new_case("start_inside_frame", 4, seed)
+def build(seed, ports=4, name="start_inside_frame", cuts=CUT_AFTER, rounds=1):
+    stimulus, rng = new_case(name, ports, seed)
     stimulus.set_speed(INGRESS, tb.SPEED_25G, rx_phase=rng.randrange(tb.PATTERN_PERIOD))
     stimulus.notes["verdict_before_decision"] = True
     # Runs on past a bound checker's report, so that every trial is seen
@@ -33,7 +34,7 @@ def build(seed):
     unicast_entries(stimulus, (EGRESS,))
     stimulus.go()
 
-    trials = [(cut, lane) for cut in CUT_AFTER for lane in LANES]
+    trials = [(cut, lane) for cut in cuts for lane in LANES] * rounds
     rng.shuffle(trials)
     tag = 0
     cycle = 100
