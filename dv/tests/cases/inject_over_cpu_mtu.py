@@ -6,7 +6,7 @@ from the CPU are stored whole before they are sent. With the CPU port's MTU at 6
 leave whole, since a buffered copy never underruns its egress.
 """
 
-from common import COUNTERS, SPEED_10G, SPEED_25G, configure, new_case, station
+from common import COUNTERS, SPEED_10G, SPEED_25G, configure, counter_values, new_case, station
 from model import packets
 from model import registers as reg
 
@@ -34,12 +34,17 @@ def build(seed, ports=4, name="inject_over_cpu_mtu", cpu_mtu=CPU_MTU, sizes=SIZE
         body = packets.test_frame(station(index % ports), packets.mac(0x77), size, 0x5000 + index)
         stimulus.inject(cycle, everyone, body[:size - 4])
         cycle += period + rng.randrange(33)
-    stimulus.read_counters(range(ports + 1), COUNTERS, cycle=cycle + 500)
+    stimulus.read_counters(range(ports + 1), COUNTERS + ("drop_admission",), cycle=cycle + 500)
+    stimulus.read(reg.INJECT_DROPS, check=False)
     return stimulus
 
 
 def check(tally, expected, log, matcher, scenario):
-    """No copy of an injected frame left cut or stomped."""
+    """No copy of an injected frame left cut or stomped, and none was dropped."""
+    drops = [data for _, _, address, data, _ in log.reads if address == reg.INJECT_DROPS]
+    admission = counter_values(log).get((scenario["num_ports"], "drop_admission"))
+    tally.check("no-drop", drops == [0] and admission == 0,
+                f"INJECT_DROPS reads {drops}, CNT_DROP_ADMISSION of the CPU port {admission}")
     for frame in log.tx:
         tally.check("whole", not frame.error and not frame.broken,
                     f"port {frame.port}: frame at cycle {frame.cycle} left with {len(frame.data)} "
