@@ -110,6 +110,18 @@ CASES += ("pps_pulse_restart", "oversize_random", "cpu_limit_order", "timebase_f
 # longer than the CPU port's MTU
 CASES += ("runt_late_decision", "runt_late_decision_idle", "stop_before_decision",
           "inject_beyond_cpu_mtu")
+# A frame that ends before its decision, followed closely by a frame to another egress
+CASES += ("runt_next_decision",)
+# A /S/ inside a frame, in either lane, also one that ends the frame before its decision
+CASES += ("start_inside_frame", "start_inside_runt")
+# A frame of exactly its MTU into the last pages that the MTU reserves
+CASES += ("mtu_frame_last_pages",)
+# Frames injected longer than the CPU port's MTU, to egresses of both speeds
+CASES += ("inject_over_cpu_mtu", "inject_jumbo_reset_mtu")
+# A multicast frame behind a queued unicast copy of its ingress to the same egress
+CASES += ("fastpath_queued_unicast_first",)
+# Back-to-back jumbo frames from one ingress to one idle egress
+CASES += ("jumbo_back_to_back",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
