@@ -300,6 +300,9 @@ FCS that applies. The drops of its forwarding decision (``CNT_DROP_VLAN``,
 ``CNT_DROP_ADMISSION``, ``CNT_DROP_CPU_LIMIT``) are counted at the decision,
 also for a frame that later proves bad.
 
+A copy of a frame that has ended bad before its decision cycle may be dropped
+or leave stomped.
+
 A /S/ inside a frame ends that frame with a code error and starts a new one,
 which is received, stamped and counted as a frame that starts after a gap. It
 may be decided later than `Fast path`_ gives, and so may frames that follow it
@@ -415,7 +418,9 @@ cut through to a 10G egress.
 
 The prefill threshold ``P`` of a copy read from the buffer is set from the MTU
 of its ingress port as taken at the frame's SOF and from the two port speeds,
-with no regard to the frame's own length. The ingress speed is 25G if the port
+with no regard to the frame's own length. For a frame injected by the CPU the
+MTU is 9,216 bytes (the longest inject and its FCS), whatever the CPU port's
+``PORT_MTU``. The ingress speed is 25G if the port
 received the frame at 25G or is committed to 25G when the copy's read begins.
 The egress speed is the speed the copy leaves at (see `Speed changes`_). A
 copy whose egress is committed to 25G after its read began, and was committed
@@ -704,7 +709,17 @@ stops, which is counted as a code error.
 
 A buffer admits a frame at its SOF and reserves room for a frame of the ingress
 MTU, so a frame once admitted is never cut short by the buffer. Each ingress has
-its own 64 pages of 256 bytes.
+its own 64 pages of 256 bytes, and a frame of L bytes takes ceil((L + 16) / 256)
+of them, whichever lane its /S/ and /T/ are in.
+
+A page is free again for admission once it has been written and no copy still
+needs it. While no copy of a frame is queued, its pages go back as they are
+written. A copy read from the buffer by one stream alone, with no other copy of
+its frame left, gives each page but the frame's first and last back two cycles
+after it starts to read the next page. The first and last pages, and every page
+of a frame that other copies still need, go back once the frame's last copy has
+been read. The reads are not seen at the pins, so near these edges admission
+may go either way.
 
 Service bound
 ~~~~~~~~~~~~~
@@ -1139,7 +1154,8 @@ whole frame, so the CPU is held back and nothing is dropped for lack of room.
 The header length decides the frame. A packet that ends before that length is
 dropped, and beats past it are taken and discarded up to ``tlast``. A header
 beat with ``tlast`` set, or with a length outside 60 to 9,212 bytes, is
-dropped with the rest of its packet. Each dropped packet counts once in
+dropped with the rest of its packet, and so is one whose frame needs more pages
+than a buffer holds (a length over 2,028 bytes in the proof build). Each dropped packet counts once in
 ``INJECT_DROPS``.
 
 Receive stream
@@ -1904,7 +1920,11 @@ as an ingress.
   copies dropped. Its stomped copies hold the bytes received, padded with
   zeros to 60, then the trailer where the egress adds one, and an inverted
   FCS. The frame counts once as ``CNT_DROP_CODE``. A frame already cut at its
-  MTU counts as oversize. Its copies that
+  MTU counts as oversize. When the stop is in force before the frame's
+  decision cycle, the frame counts in no other counter, also when its VLAN
+  leaves the port out or the port restarts before the decision. A stop in the
+  decision cycle itself may go either way, and a frame decided before the stop
+  keeps the drops of its decision. Its copies that
   were queued before the stop, because its forwarding decision came first,
   are dropped at the queue heads like those of the next item and each counts
   as ``CNT_DROP_DISABLED``.
