@@ -15,8 +15,11 @@ IDLE_AFTER_TAIL = 2
 TAIL_LANE = 13
 NEAR_REQUEST = 5
 PAGES = 64
+# Pages a port of the builds that differ from PAGES: the proof build has 8
+BUILD_PAGES = {4: 8}
 PAGE_BYTES = 256
 HEADER_BYTES = 16
+FCS_BYTES = 4
 TX_SETTINGS_LEAD = 4
 # Prefill factor k of the prefill rule by ingress and egress speed, and its cap in words
 PREFILL_FACTOR = {(tb.SPEED_25G, tb.SPEED_25G): 12, (tb.SPEED_25G, tb.SPEED_10G): 10,
@@ -161,6 +164,7 @@ class Switch:
     def __init__(self, num_ports, tx_phase=None, rx_phase=None):
         self.num_ports = num_ports
         self.cpu = num_ports
+        self.pages = BUILD_PAGES.get(num_ports, PAGES)
         self.tx_phase = tx_phase or {port: 0 for port in range(num_ports)}
         self.rx_phase = rx_phase or {port: 0 for port in range(num_ports)}
         # A replay that knows each write's cycle applies the receive half of a COMMIT itself,
@@ -753,6 +757,10 @@ class Switch:
         body = bytes.fromhex(record["body"])
         parsed = eth.Parsed(body)
         result = {"copies": []}
+        # A frame that needs more pages than a buffer holds is dropped at its header
+        if pages(len(body) + FCS_BYTES) > self.pages:
+            result["inject_dropped"] = True
+            return result
         for egress in range(self.num_ports):
             if not (record["map"] >> egress) & 1:
                 continue

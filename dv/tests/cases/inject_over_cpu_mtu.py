@@ -3,7 +3,9 @@
 The inject header's length is 60 to 9,212 bytes whatever the CPU port's PORT_MTU, and frames
 from the CPU are stored whole before they are sent. With the CPU port's MTU at 64, frames of
 1,900 bytes and more are injected to all four ports, two at 10G and two at 25G. Every copy must
-leave whole, since a buffered copy never underruns its egress.
+leave whole, since a buffered copy never underruns its egress. A frame that needs more pages
+than a buffer holds (the 4,000-byte one in the 8-page build) is dropped at its header and
+counted once in INJECT_DROPS.
 """
 
 from common import COUNTERS, SPEED_10G, SPEED_25G, configure, counter_values, new_case, station
@@ -40,11 +42,15 @@ def build(seed, ports=4, name="inject_over_cpu_mtu", cpu_mtu=CPU_MTU, sizes=SIZE
 
 
 def check(tally, expected, log, matcher, scenario):
-    """No copy of an injected frame left cut or stomped, and none was dropped."""
+    """No copy of an injected frame left cut or stomped, and only the frames too long for a
+    buffer were dropped."""
+    ports = scenario["num_ports"]
+    too_long = sum(1 for result in expected.results.values() if result.get("inject_dropped"))
     drops = [data for _, _, address, data, _ in log.reads if address == reg.INJECT_DROPS]
-    admission = counter_values(log).get((scenario["num_ports"], "drop_admission"))
-    tally.check("no-drop", drops == [0] and admission == 0,
-                f"INJECT_DROPS reads {drops}, CNT_DROP_ADMISSION of the CPU port {admission}")
+    admission = counter_values(log).get((ports, "drop_admission"))
+    tally.check("drops", drops == [too_long] and admission == 0,
+                f"INJECT_DROPS reads {drops} against {too_long}, CNT_DROP_ADMISSION of the CPU "
+                f"port {admission}")
     for frame in log.tx:
         tally.check("whole", not frame.error and not frame.broken,
                     f"port {frame.port}: frame at cycle {frame.cycle} left with {len(frame.data)} "
