@@ -122,6 +122,8 @@ CASES += ("inject_over_cpu_mtu", "inject_jumbo_reset_mtu")
 CASES += ("fastpath_queued_unicast_first",)
 # Back-to-back jumbo frames from one ingress to one idle egress
 CASES += ("jumbo_back_to_back",)
+# Short frames that end before their port stops and are decided while it is stopped
+CASES += ("stop_after_end",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
