@@ -1739,14 +1739,28 @@ still marked, and B's header is dropped and counted as it arrives. When B's
 end beat has entered the crossbar the egress goes idle, the mark clears, and
 the next grant to port 5 is a copy queued after the restart.
 
-As an ingress, the writer marks a frame that sees its port stopped between
-its header and its end beat. Such a frame is bad, and the receive MAC counts
-it as a code error. The writer queues none of its copies and counts no VLAN
-drop for it, also when the port has restarted by its decision. Without the
-mark, a frame cut before its tag arrived would be decided as untagged, in the
-port's own VLAN, and a frame of a VLAN the port is not in would count twice. A
-frame that ended before the stop but is decided while the port is stopped
-still counts its VLAN drop and loses only its queued copies.
+As an ingress, the writer marks a frame that sees its port stopped between its
+header and its end beat. Such a frame is bad, and the receive MAC counts it as
+a code error. The writer queues none of its copies and counts no VLAN drop for
+it, also when the port has restarted by its decision. Without the mark, a frame
+cut before its tag arrived would be decided as untagged, in the port's own
+VLAN, and a frame of a VLAN the port is not in would count twice. A frame whose
+end beat reached the writer before the stop but that is decided while the port
+is stopped still counts its VLAN drop. Its copies are queued as usual, and
+because every frame of the port carries the flush mark while it is stopped, the
+queues drop each of them at its head and count it in ``CNT_DROP_DISABLED``. So
+such copies reach the counter by the same path as those queued before the stop,
+and a copy already launched on the fast path is never queued and never counted.
+
+The receive MAC judges a stop at the pins, a few cycles ahead of the beats that
+reach the writer. A 64-byte frame at 25G can have its /T/ at the pins before
+the stop and its end beat still on the way when it is decided. So when the
+writer sees the stop before the frame's end beat, it holds the enqueue until
+that beat comes. A bad end beat (the receive MAC cut the frame) queues nothing,
+and a good one queues the copies as above, although it counts no VLAN drop
+because the writer has marked it. A frame that asked for the fast path is not
+held, because its bypass copies wait for the decision, and it queues nothing
+once the writer has seen the stop before its end beat.
 
 The CPU egress has no framer to flush. Its FIFO drops a frame at the header
 beat that arrives while the port is stopped, and rolls back the frame it was

@@ -105,6 +105,7 @@ module tg_ibm_writer
   logic current_first_seen_q;
   logic current_first_early_q;
   logic current_fast_pending_q;
+  logic current_fast_asked_q;
   logic [NUM_XPORTS-1:0] current_launched_q;
   logic current_final_known_q;
   // Kept whole, although its valid and final flags are implied
@@ -113,6 +114,7 @@ module tg_ibm_writer
   // verilator lint_on UNUSEDSIGNAL
   logic current_enqueue_done_q;
   logic current_stopped_q;
+  logic current_end_bad_q;
 
   // Frame closed by the next header before its final result came
   logic previous_owed_q;
@@ -306,6 +308,8 @@ module tg_ibm_writer
   logic enqueue_fire;
   logic stop_in_frame;
   logic frame_cut;
+  logic stop_wait;
+  logic stop_bad;
   logic [NUM_XPORTS-1:0] live_map;
   logic [NUM_XPORTS-1:0] queued_map;
   logic [NUM_XPORTS-1:0] rest_map;
@@ -322,13 +326,22 @@ module tg_ibm_writer
   assign launched_map = !current_fast_pending_q ? current_launched_q :
       (arb_ibm_grant.valid && arb_ibm_grant.fast) ? arb_ibm_grant.port_map : '0;
   assign enqueue_fire = current_active_q && final_now && !current_enqueue_done_q &&
-      !(fwd_first && fast_ok);
+      !(fwd_first && fast_ok) && !stop_wait;
   assign live_map = final_fwd.drop ? '0 : final_fwd.port_map;
-  // A stop counts against a frame that is still arriving. One that has ended
-  // before it only loses its queued copies while the port is stopped.
+
+  // A stop counts against a frame that is still arriving. The receive MAC
+  // judges that at the pins, a few cycles ahead of our beats, so a frame whose
+  // end beat is still on its way may have ended good before the stop. We hold
+  // its enqueue until that beat, queue nothing if it is bad, and otherwise
+  // queue as usual. During the stop the queues then drop each copy at its
+  // head and count it as a disabled drop. A frame that asked for the fast path
+  // is never held, because its bypass copies wait for the decision, so it
+  // queues nothing as before.
   assign stop_in_frame = in_reset && current_active_q && !current_eop_seen_q;
   assign frame_cut = current_stopped_q || stop_in_frame;
-  assign queued_map = (in_reset || frame_cut) ? '0 : (live_map & ~launched_map);
+  assign stop_wait = frame_cut && !current_eop_seen_q && !current_fast_asked_q;
+  assign stop_bad = frame_cut && (current_end_bad_q || !current_eop_seen_q);
+  assign queued_map = stop_bad ? '0 : (live_map & ~launched_map);
   assign cpu_copy = queued_map[CPU_PORT];
   assign rest_map = queued_map & ~CPU_BIT;
   assign rest_minus_one = rest_map - NUM_XPORTS'(1);
@@ -460,11 +473,13 @@ module tg_ibm_writer
       current_first_seen_q <= 1'b0;
       current_first_early_q <= 1'b0;
       current_fast_pending_q <= 1'b0;
+      current_fast_asked_q <= 1'b0;
       current_launched_q <= '0;
       current_final_known_q <= 1'b0;
       current_final_q <= '0;
       current_enqueue_done_q <= 1'b0;
       current_stopped_q <= 1'b0;
+      current_end_bad_q <= 1'b0;
       walk_started_q <= 1'b0;
       walk_page_q <= '0;
     end else begin
@@ -483,6 +498,7 @@ module tg_ibm_writer
         end
         if (rx_beat.eop) begin
           current_eop_seen_q <= 1'b1;
+          current_end_bad_q  <= rx_beat.err || current_truncated_q || page_missing;
         end
       end
 
@@ -504,6 +520,7 @@ module tg_ibm_writer
         current_first_seen_q   <= 1'b1;
         current_first_early_q  <= !fwd.final_decision;
         current_fast_pending_q <= fast_ok;
+        current_fast_asked_q   <= fast_ok;
       end
       if (current_fast_pending_q) begin
         current_fast_pending_q <= 1'b0;
@@ -538,11 +555,13 @@ module tg_ibm_writer
         current_first_seen_q <= 1'b0;
         current_first_early_q <= 1'b0;
         current_fast_pending_q <= 1'b0;
+        current_fast_asked_q <= 1'b0;
         current_launched_q <= '0;
         current_final_known_q <= 1'b0;
         current_final_q <= '0;
         current_enqueue_done_q <= 1'b0;
         current_stopped_q <= in_reset;
+        current_end_bad_q <= 1'b0;
         walk_started_q <= 1'b0;
       end
     end
