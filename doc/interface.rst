@@ -1930,7 +1930,10 @@ as an ingress.
   as ``CNT_DROP_DISABLED``.
 * Every frame it received before the stop that is still in its buffer is
   dropped, copy by copy, as it reaches the head of each queue, also after the
-  port restarts. Each such copy counts as ``CNT_DROP_DISABLED`` of the port.
+  port restarts. Each such copy counts as ``CNT_DROP_DISABLED`` of the port. A
+  frame whose /T/ was at the receive pins before cycle ``s`` counts as
+  received before the stop, also when its decision comes later, so each of
+  its copies is sent or counts once as ``CNT_DROP_DISABLED``.
 * A copy whose read from the buffer was granted before the stop is not in a
   queue any more and is sent as granted, also when it waits as the next copy
   of a busy egress. It leaves whole when its frame had ended good, and
