@@ -470,9 +470,11 @@ would miss the fast path and leave 7 to 13 cycles late. Both units send on
 stream 3, and they never hold it at once. A unit sends its last beat within a
 few cycles of the frame's end at the receive pins, and the next frame is
 decided no earlier than seven cycles after its own /S/. The writer asks for the
-fast path only while neither unit holds the stream, so if the two ever met, the
-later frame would be read from the buffer rather than mixed into the earlier
-one.
+fast path only while neither unit holds the stream, or in the cycle in which
+the unit that holds it sends its decided end beat, and the arbiter likewise
+takes the release of that beat as a free stream. A granted unit sends nothing
+before the second cycle after its grant, so the two frames never mix. Had they
+met sooner, the later frame would be read from the buffer.
 
 A runt, or a frame cut short by a code error or a port stop, can end before
 its own lookup result, and then the next frame's header comes first. The
@@ -493,11 +495,15 @@ writer would end the older record and stomp its launched copies.
 that a frame is closed only when it ended bad.
 
 A runt decided just before the next frame's header is not closed. It takes the
-fast path like any frame, and its stomped copy can still hold stream 3 when
-the next frame is decided. With a runt of 49 to 51 bytes and the next /S/ 6 or
-7 cycles after its own, the next frame is then read from the buffer and leaves
-about 13 cycles after its launch cycle, which misses the latency target
-(``runt_late_decision_idle`` shows it). This is not mended.
+fast path like any frame, and its stomped copy drains from the holding FIFO
+while the next frame is decided. For example, a 49-byte runt at 25G with /S/
+in lane 8 of cycle 0 is decided in cycle 8 and sends its five beats in cycles
+10 to 14. The next frame, whose /S/ shares the word of the runt's /T/ in cycle
+6, is decided in cycle 14, the cycle of the runt's end beat, and takes the
+fast path because that beat frees the stream. Were the stream freed a cycle
+later, that frame would be read from the buffer and leave about 13 cycles
+after its launch cycle (``runt_late_decision_idle`` and ``runt_next_decision``
+cover it).
 
 Each read stream sends a header beat and then data, never ahead of the
 writer, and is paced by credits from its egress FIFOs. A read stream is

@@ -165,7 +165,10 @@ module tg_arbiter
       ingress_one_free[i] = free_count >= 1;
       ingress_two_free[i] = free_count >= 2;
       ingress_three_free[i] = free_count >= 3;
-      fast_stream_ok[i] = !stream_busy_q[i][BYPASS_STREAM];
+      // A bypass end beat leaving now frees the stream, because the next
+      // bypass unit sends nothing before the second cycle after its grant
+      fast_stream_ok[i] = !stream_busy_q[i][BYPASS_STREAM] ||
+          (ibm_arb_release[i].valid && (ibm_arb_release[i].stream == BYPASS_STREAM));
     end
   end
 

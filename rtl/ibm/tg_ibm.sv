@@ -119,6 +119,7 @@ module tg_ibm
   logic bypass_previous_decide;
   logic [NUM_XPORTS-1:0] bypass_previous_stomp;
   logic bypass_active;
+  logic bypass_ending;
   logic bypass_out_valid;
   tg_xin_t bypass_out;
 
@@ -174,7 +175,7 @@ module tg_ibm
       .mc_queue_mc_map(mc_queue_mc_map),
       .cpu_over(cpu_over),
       .current_refs_one(current_refs_one),
-      .stream_free(stream_free),
+      .stream_free(stream_free || bypass_ending),
       .bypass_collecting(bypass_collecting),
       .bypass_req(bypass_req),
       .bypass_abandon(bypass_abandon),
@@ -221,6 +222,7 @@ module tg_ibm
   logic bypass_target;
   logic [BYPASSES-1:0] unit_collecting;
   logic [BYPASSES-1:0] unit_active;
+  logic [BYPASSES-1:0] unit_ending;
   logic [BYPASSES-1:0] unit_out_valid;
   tg_xin_t unit_out[BYPASSES];
 
@@ -257,6 +259,7 @@ module tg_ibm
         .bypass_stomp(selected ? bypass_stomp : bypass_previous_stomp),
         .bypass_collecting(unit_collecting[unit]),
         .bypass_active(unit_active[unit]),
+        .bypass_ending(unit_ending[unit]),
         .bypass_out_valid(unit_out_valid[unit]),
         .bypass_out(unit_out[unit])
     );
@@ -264,6 +267,7 @@ module tg_ibm
 
   assign bypass_collecting = unit_collecting[bypass_select_q];
   assign bypass_active = |unit_active;
+  assign bypass_ending = |unit_ending;
   assign bypass_out_valid = |unit_out_valid;
   assign bypass_out = unit_out_valid[1] ? unit_out[1] : unit_out[0];
 

@@ -26,6 +26,7 @@ module tg_ibm_bypass
 
     output logic bypass_collecting,
     output logic bypass_active,
+    output logic bypass_ending,
 
     output logic bypass_out_valid,
     output tg_xin_t bypass_out
@@ -111,6 +112,7 @@ module tg_ibm_bypass
   assign bypass_collecting = (state_q == BYPASS_COLLECT) && !overflow_q &&
       (hold_count < HOLD_COUNT_W'(HOLD_DEPTH - 1));
   assign bypass_active = (state_q == BYPASS_ACTIVE);
+  assign bypass_ending = source_valid && source_beat.eop && decided_q;
 
   // Bypass state
   always_ff @(posedge clk or negedge rst_n) begin
