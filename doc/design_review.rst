@@ -58,6 +58,11 @@ Rows 69 to 72 were found by a reading of the design's last changes against
 the interface, with directed cases for rows 69 and 70, and by the random
 speed and stop case for row 72.
 
+Rows 73 to 84 are faults found at the pins, each fixed and covered by the
+cases that the row names. Rows 73 to 83 are faults of the design and row 84 of
+the bound checkers, which fired on legal input. Row 75 extends the fix of row
+14, and row 79 fixes row 72.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 33 8 32 22
@@ -1120,11 +1125,249 @@ speed and stop case for row 72.
        decided earlier, is still queued, while the interface's idle rule
        counts every copy decided before ``D`` and not yet gone.
      - low
-     - Not fixed. Order per class holds and every frame is whole, so only
-       the path and the departure cycle differ from the rule.
+     - Fixed later (row 79). Order per class held and every frame was
+       whole, so only the path and the departure cycle differed from the
+       rule.
      - top-level case ``fastpath_queued_other_class``, and
-       ``chaos_speed_stop`` on seeds 2 and 4 (``make test`` runs seed 1),
-       both known issues
+       ``chaos_speed_stop`` on seeds 2 and 4 (``make test`` runs seed 1)
+   * - 73
+     - A 31-byte runt at a 25G ingress with /S/ in cycle 0 ends in cycle 3
+       and is decided in cycle 7 or 8, while the next frame's /S/ can come
+       in cycle 5. The writer started a new frame context at every header
+       and took the next lookup result as the new frame's, so the frame
+       behind the runt was forwarded on the runt's map, while *Forwarding*
+       gives every received frame one decision of its own. A runt decided
+       just before the next header takes the fast path, and its stomped copy
+       held the ingress's bypass stream at the next frame's decision, so that
+       frame, to another idle egress, was read from the buffer and left about
+       13 cycles after its launch cycle, against *Fast path*.
+     - high
+     - Fixed. The writer closes a frame that has not had its final result at
+       the next header and keeps a record of it, so every result up to that
+       final one is the closed frame's and settles only the copies that a
+       10G early result launched. A closed frame is bad, so it takes no fast
+       path and queues nothing. A decided end beat frees the bypass stream
+       in the cycle it leaves, so a frame decided in that cycle takes the
+       fast path. The results still carry no tag, which the known issues
+       list.
+     - top-level cases ``runt_next_decision`` and ``runt_late_decision``
+       (runts of 31 to 51 bytes and frames cut by a code error, each with a
+       good frame right behind it), ``runt_late_decision_idle`` (every
+       egress idle) and ``start_inside_runt`` (frames cut by a /S/ after 32
+       to 48 bytes)
+   * - 74
+     - A frame of exactly its MTU with ``L + 16`` a multiple of 256 (MTU 240
+       or 1,520) starts in lane 8 and has its /T/ in lane 0, so it ends with
+       an empty end beat. The writer stored that beat as a word, which needs
+       a page more than the ceil((L + 16) / 256) that admission reserves,
+       and with only the reserved pages free the buffer cut the frame as
+       bad. *Loss* says that a frame once admitted is never cut short by the
+       buffer, whichever lane its /S/ and /T/ are in.
+     - medium
+     - Fixed. The writer stores no word for an empty end beat and marks the
+       word before it as the end. A read stream that has already sent that
+       word sends the empty end beat itself, without a RAM read, and the CPU
+       queue counts pages from the same frame state.
+     - top-level case ``mtu_frame_last_pages`` (MTU 240 and 1,520, the frame
+       in either lane, judged by the counters), ibm unit test (phases
+       ``exact_mtu_240``, ``exact_mtu_1520``, ``exact_mtu_9200``,
+       ``empty_end_25g``, ``empty_end_10g`` and ``cpu_limit_empty_end``)
+   * - 75
+     - Every port runs at 25G cut-through with MTU 9,216, which reserves 37
+       of an ingress's 64 pages at each SOF, and one ingress sends 9,216-byte
+       frames back to back to one idle egress. The first takes the fast path
+       and the others are read from the buffer close behind the writer. The
+       fix of row 14 freed pages behind the writer only while no copy of the
+       frame was queued, and a queued frame gave its pages back only when its
+       last reference went. Each frame still held all 37 pages at the next
+       SOF, so every second frame was refused at admission, although *Loss*
+       frees a page once it is written and no copy still needs it.
+     - high
+     - Fixed. A copy that leaves its queue while its frame has no other
+       reference than the writer is read by its stream alone, and the stream
+       returns each page but the frame's first and last once it has started
+       to read the next page. A frame read by two streams at once still keeps
+       its pages until the later one ends, which the known issues list.
+     - top-level case ``jumbo_back_to_back`` (six frames, every one whole and
+       ``CNT_DROP_ADMISSION`` at zero), ibm unit test (phases
+       ``jumbo_stored_unicast`` and ``jumbo_stored_multicast``)
+   * - 76
+     - Ports 0, 2 and 3 send PTP event messages over Ethernet to port 1,
+       where copies queue, while a ``COMMIT`` toggles its PTP correction
+       every 40 to 120 cycles. A copy starting in lane 0 at 25G whose two
+       possible transmit sets differ held the word with its correctionField
+       in the output register until the set was known. In the cycle of the
+       /S/ strobe that came only from the early flags, which are clear when
+       the sets differ or the strobe pattern is unsure after a speed change,
+       so the framer found no word at the next strobe and cut the copy short.
+       *Settings* gives the copy the set of ``t - 4`` however close the
+       ``COMMIT``, and *Launch rule and latency* says that a buffered copy
+       never underruns its egress.
+     - medium
+     - Fixed. The strobe that takes /S/ settles the copy's set in its own
+       cycle, and the word goes with that strobe. Before /S/ the word takes
+       its fields from the lead set, a register, instead of the early flags
+       (*Transmit settings* in the design notes).
+     - top-level case ``ptp_commit_queued`` (correction toggled and, in the
+       second half, the speed moved between 25G and 10G, every copy whole,
+       loss judged by the counters), egress unit test (correction toggled
+       and the speed lowered while stored messages queue, with the lane-0
+       starts that meet the boundary counted)
+   * - 77
+     - The CPU port's ``PORT_MTU`` is 64 and the CPU injects 2,000-byte
+       frames to two 10G and two 25G egresses. *Inject stream* allows 60 to
+       9,212 bytes whatever that MTU, but the buffer manager worked out the
+       prefill of CPU frames from ``PORT_MTU``, which bounds nothing for an
+       injected frame. The copies were launched after at most five words,
+       and those to the 25G egresses, read beside the 10G streams, ran dry,
+       while a buffered copy must never underrun its egress.
+     - medium
+     - Fixed. The prefill of every CPU frame takes MTU 9,216, the longest
+       inject and its FCS, as *Launch rule and latency* now states. The
+       interface also states that an inject too long for a buffer is
+       dropped at its header and counted in ``INJECT_DROPS``.
+     - top-level cases ``inject_beyond_cpu_mtu`` (1,600 to 2,000 bytes with
+       ``PORT_MTU`` at 64), ``inject_over_cpu_mtu`` (1,900-byte injects to
+       four ports, and a 4,000-byte one that the 8-page buffer cannot hold,
+       dropped and counted once) and ``inject_jumbo_reset_mtu`` (9,212 bytes
+       to eight ports at both speeds with ``PORT_MTU`` at its reset value)
+   * - 78
+     - A 25G frame stops after 56 to 120 bytes with the /S/ of a good
+       100-byte frame, in lane 0 or lane 8, with no /T/ between. The receive
+       MAC ended the first frame with a code error and started nothing, so
+       the good frame was lost, while *Receive* says that a /S/ inside a
+       frame ends that frame with a code error and starts a new one.
+     - low
+     - Fixed. A lane-8 /S/ starts a frame whatever lanes 0 to 7 hold, and a
+       lane-0 /S/ inside a frame starts one when lanes 8 to 15 hold no end. A
+       lane-0 start shares its word's CRC operation with the cut frame's end,
+       and the FCS check restarts its CRC from the upper half of that word.
+       The new frame can be decided up to about two cycles late, which the
+       interface allows and the known issues list as not measured against
+       the fast path.
+     - top-level cases ``start_inside_frame`` (the /S/ in either lane) and
+       ``start_inside_runt``, rx_mac unit test (frames cut by the next /S/ in
+       both lanes after any number of words, and a frame of no byte nested
+       between)
+   * - 79
+     - The writer asked for the fast path to an egress when no copy of the
+       frame's own class from its ingress was queued for it. A unicast frame
+       ignored multicast copies in the multicast queue, and a multicast frame
+       ignored the VOQs and the unicast-class copies of the multicast queue,
+       while the idle rule of *Fast path* counts every copy decided before
+       ``D`` and not yet gone (row 72).
+     - low
+     - Fixed. A fast request needs zero queued copies from the ingress to
+       the egress of either class, so the writer ORs the VOQ map with both
+       maps of the multicast queue. Order alone would need only the frame's
+       own class (*Queues* in the design notes).
+     - top-level cases ``fastpath_queued_other_class`` and
+       ``fastpath_queued_unicast_first`` (the unicast copy waiting in its
+       VOQ or behind a flood in the multicast queue), ibm unit test, which
+       checks every fast request against the copies it knows to be queued
+   * - 80
+     - Software writes every argument register while a table command runs.
+       A command that returned an entry loaded every argument register from
+       the response (VID, key, port, member and untag maps), whichever table
+       the entry came from, and ``TBL_INDEX`` was loaded after any command
+       that ended ``TBL_OK``. A write made while the command ran was lost in
+       registers that it does not return, such as ``TBL_PORT`` after a
+       multicast lookup, while *Commands* in the interface has an argument
+       register take a software write at once and only the registers that
+       the command writes back take its result.
+     - low
+     - Fixed. A command loads only the registers of its kind and status
+       (``TBL_INDEX`` after an insert, ``TBL_INDEX`` and the entry after a
+       lookup, the entry after a read by index, the maps after a VLAN read),
+       and every other argument register keeps taking software writes, also
+       in the completion cycle. The interface now lists them.
+     - top-level case ``table_writeback_busy`` (each kind of command, with
+       the write-backs that the interface leaves open accepted either way or
+       not judged), ctrl unit test (every operation, table and argument
+       register, written before, in and after the completion cycle)
+   * - 81
+     - A port is disabled or soft-reset before the decision of a frame whose
+       VLAN leaves the port out. The writer counted ``CNT_DROP_VLAN`` beside
+       ``CNT_DROP_CODE`` for the cut frame, and decided a frame cut before
+       its tag in the port's own VLAN, while *Port enable and soft reset*
+       counts such a frame once, as a code error. The first fix marked every
+       frame that saw the stop before its decision, so a frame that had ended
+       before the stop lost its VLAN drop and, after a quick restart, its
+       copies. The writer also queued nothing for a frame decided while its
+       port was stopped, so the copies of a short good frame that had ended
+       before the stop were lost without a count, against *Loss*.
+     - medium
+     - Fixed. The writer marks only a frame that sees its port stopped
+       between its header and its end beat, and queues and counts nothing for
+       it. A frame whose end beat came first keeps its VLAN drop and has its
+       copies queued, and the queues drop each at its head and count it in
+       ``CNT_DROP_DISABLED``. When the writer sees the stop before the end
+       beat, it holds the enqueue until that beat and queues nothing if it is
+       bad. Two corners near the decision cycle are in the known issues.
+     - top-level cases ``rx_stop_vlan_count`` (the stop from cycle -1 to 7
+       of the frame), ``stop_before_decision`` (every cut frame once in
+       ``CNT_DROP_CODE`` and never in ``CNT_DROP_VLAN``) and
+       ``stop_after_end`` (every copy of a frame ended before the stop sent
+       or counted once in ``CNT_DROP_DISABLED``)
+   * - 82
+     - The CPU injects a 1,500-byte frame that takes six of the eight pages of
+       the CPU port's buffer, then a 1,400-byte frame whose header is taken
+       and waits for room, and the CPU port is disabled or soft-reset while
+       it waits. The inject path stayed in its wait through the stop and let
+       the frame into the buffer once room came, while *Port enable and soft
+       reset* drops a packet being injected at a stop of the CPU port and
+       counts it in ``INJECT_DROPS``.
+     - low
+     - Fixed. A stop drops the waiting frame before any of it reaches the
+       buffer manager, counts it once in ``INJECT_DROPS`` and discards its
+       beats up to ``tlast`` once the port runs again, as for a frame cut
+       while its data flows. The interface now names both cases, and the CPU
+       port's bound checker asserts that such a frame never reaches the
+       buffer manager and is counted once.
+     - top-level case ``cpu_inject_stop_wait``, CPU port unit test (both
+       kinds of stop while a header waits, with the pages coming free during
+       the stop or at the restart)
+   * - 83
+     - ``AGING_PERIOD`` 1 gives a tick every 16 cycles, and a flush of the
+       unicast table starts when the sweep has reached slot 100 and runs for
+       hundreds of ticks. The age timer moved its slot on every tick, also on
+       those that the sweep dropped because 15 visits were owed, and the
+       sweep went on from that slot once it had caught up, so the slots of
+       the dropped ticks were not visited in that pass. *Learning and aging*
+       says that a busy engine delays the sweep but does not skip a slot.
+     - low
+     - Fixed. A dropped tick holds the timer's slot, so the next tick owes
+       that slot again. After the flush the sweep goes on from slot 115, and
+       the rest of the pass comes about 500 ticks late. The interface now
+       says that a lost tick skips no slot.
+     - top-level case ``aging_sweep_busy`` (entries inserted after the flush,
+       each judged by whether the model's sweep visited its slot), lookup
+       unit test (the flush at slot 100, entries of slots 300 to 600 gone
+       and those of slots 850 to 1,200 kept)
+   * - 84
+     - Bound checkers fired on legal input in four ways.
+       ``a_pps_width`` held a 1PPS pulse to the width in force at each cycle,
+       so a second that starts inside a pulse, or a width written during one,
+       failed it, while *1PPS* takes ``W`` of the cycle before the rise and
+       lets such a second start a new pulse. ``a_order`` numbered frames in
+       8 bits, so a copy to a stalled CPU that waited through more than 128
+       frames of its ingress looked out of order. ``a_record_free`` counted
+       bypass copies, although an oversize cut can pass their frame's page to
+       the next frame a cycle later, while the copy's end beat is still on
+       its way. The transfer checker found a frame by its free-running
+       stamp, the same for every frame when the increment is 0, which *Time
+       base* allows.
+     - low
+     - Fixed in the checkers, and the design was right. ``a_pps_width``
+       follows each pulse from the second start that raised it, ``a_order``
+       numbers frames in 16 bits and forgets a copy half the number space
+       old, ``a_record_free`` leaves bypass copies out, and a header beat is
+       traced to its record through the crossbar input that sent it, with
+       its stamp still compared (*Proofs* in the design notes). What
+       the checkers still take on trust is in the known issues.
+     - top-level cases ``pps_pulse_restart``, ``oversize_random``,
+       ``cpu_limit_order`` and ``timebase_frozen``, each of which failed only
+       by these assertions before the fix
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
