@@ -55,6 +55,20 @@ def unicast_entries(stimulus, ports, vid=1):
         stimulus.uc_insert(vid, packets.mac_bytes(station(port)), port)
 
 
+def cpu_stalls(stimulus, rng, length, spells):
+    """Cycles the CPU's m_axis_tready through the spells from cycle 200 until length, then takes
+    every beat. A spell is (percent of beats taken, range of its length in cycles, chance); a
+    spell with a chance below 1 is drawn for on each pass and otherwise left out."""
+    cycle = 200
+    while cycle < length:
+        for percent, cycles, chance in spells:
+            if chance < 1 and rng.random() >= chance:
+                continue
+            stimulus.cpu_ready(percent, cycle=cycle)
+            cycle += rng.randrange(cycles.start, cycles.stop)
+    stimulus.cpu_ready(100, cycle=length)
+
+
 def cpu_waits(tally, log, scenario, arrivals):
     """Cycles from each listed CPU frame's end at its ingress to its header beat on m_axis,
     sorted, as (wait, frame, ingress). A frame that never arrived fails a check."""

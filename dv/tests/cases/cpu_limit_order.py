@@ -9,7 +9,7 @@ checked through the model. While the buffer manager's checker numbered frames in
 took such a copy for one out of order, and this case failed only by its a_order.
 """
 
-from common import COUNTERS, configure, frame_cycles, new_case, source, station
+from common import COUNTERS, configure, cpu_stalls, frame_cycles, new_case, source, station
 from common import unicast_entries
 from model import packets
 from model import registers as reg
@@ -33,16 +33,8 @@ def build(seed=1):
 
     # The CPU stalls for up to 2,000 cycles between spells in which it takes a beat in 16,
     # and now and then takes every beat for a while
-    cycle = 200
-    while cycle < LENGTH:
-        stimulus.cpu_ready(0, cycle=cycle)
-        cycle += rng.randrange(1000, 2001)
-        stimulus.cpu_ready(6, cycle=cycle)
-        cycle += rng.randrange(1000, 4000)
-        if rng.random() < 0.3:
-            stimulus.cpu_ready(100, cycle=cycle)
-            cycle += rng.randrange(300, 1500)
-    stimulus.cpu_ready(100, cycle=LENGTH)
+    cpu_stalls(stimulus, rng, LENGTH, ((0, range(1000, 2001), 1), (6, range(1000, 4000), 1),
+                                       (100, range(300, 1500), 0.3)))
 
     tag = 0
     for ingress in range(stimulus.num_ports):

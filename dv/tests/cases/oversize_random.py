@@ -10,7 +10,7 @@ out of a_record_free, and the buffer manager's checker numbered frames widely en
 copy that waits long for the CPU, this case failed only by a_record_free and a_order.
 """
 
-from common import COUNTERS, configure, frame_cycles, new_case, source, station
+from common import COUNTERS, configure, cpu_stalls, frame_cycles, new_case, source, station
 from common import unicast_entries
 from model import packets
 from model import registers as reg
@@ -32,13 +32,7 @@ def build(seed=1):
     unicast_entries(stimulus, range(stimulus.num_ports))
     stimulus.write(reg.CPU_PAGE_LIMIT, CPU_LIMIT)
     stimulus.go()
-    cycle = 200
-    while cycle < LENGTH:
-        stimulus.cpu_ready(0, cycle=cycle)
-        cycle += rng.randrange(2000, 5000)
-        stimulus.cpu_ready(100, cycle=cycle)
-        cycle += rng.randrange(200, 800)
-    stimulus.cpu_ready(100, cycle=LENGTH)
+    cpu_stalls(stimulus, rng, LENGTH, ((0, range(2000, 5000), 1), (100, range(200, 800), 1)))
 
     tag = 0
     for ingress in range(stimulus.num_ports):
