@@ -55,6 +55,18 @@ def unicast_entries(stimulus, ports, vid=1):
         stimulus.uc_insert(vid, packets.mac_bytes(station(port)), port)
 
 
+def early_verdict_ingress(stimulus, rng, ingress, mtu, egresses):
+    """A 25G ingress at a random receive phase whose frames may end before their decision,
+    with the stations behind the egresses in the table. Starts traffic."""
+    stimulus.set_speed(ingress, SPEED_25G, rx_phase=rng.randrange(tb.PATTERN_PERIOD))
+    stimulus.notes["verdict_before_decision"] = True
+    # Runs on past a bound checker's report, so that every trial is seen
+    stimulus.notes["error_limit"] = 1000
+    configure(stimulus, per_port={ingress: {"mtu": mtu}})
+    unicast_entries(stimulus, egresses)
+    stimulus.go()
+
+
 def cpu_stalls(stimulus, rng, length, spells):
     """Cycles the CPU's m_axis_tready through the spells from cycle 200 until length, then takes
     every beat. A spell is (percent of beats taken, range of its length in cycles, chance); a

@@ -8,7 +8,7 @@ Each frame gets its own decision, so the follower leaves port 0 only and never p
 is counted and dropped, or stomped if its fast-path grant came before its verdict.
 """
 
-from common import COUNTERS, configure, new_case, source, station, unicast_entries
+from common import COUNTERS, early_verdict_ingress, new_case, source, station
 from model import packets
 from model import timebase as tb
 
@@ -29,13 +29,7 @@ PERIOD = 160
 
 def build(seed):
     stimulus, rng = new_case("runt_next_decision", 4, seed)
-    stimulus.set_speed(INGRESS, tb.SPEED_25G, rx_phase=rng.randrange(tb.PATTERN_PERIOD))
-    stimulus.notes["verdict_before_decision"] = True
-    # Runs on past a bound checker's report, so that every trial is seen
-    stimulus.notes["error_limit"] = 1000
-    configure(stimulus, per_port={INGRESS: {"mtu": MTU}})
-    unicast_entries(stimulus, (FOLLOW_EGRESS, RUNT_EGRESS))
-    stimulus.go()
+    early_verdict_ingress(stimulus, rng, INGRESS, MTU, (FOLLOW_EGRESS, RUNT_EGRESS))
 
     trials = [("runt", length, lane, follow) for length in RUNT_LENGTHS for lane in LANES
               for follow in FOLLOWS]

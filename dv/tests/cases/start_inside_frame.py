@@ -7,7 +7,7 @@ stomped or not at all. The second is received, counted and forwarded like any ot
 start_inside_runt cuts the first frame shorter, so that it also ends before its decision.
 """
 
-from common import COUNTERS, configure, new_case, source, station, unicast_entries
+from common import COUNTERS, early_verdict_ingress, new_case, source, station
 from model import packets
 from model import timebase as tb
 from model.ethernet import with_fcs
@@ -26,13 +26,7 @@ PERIOD = 400
 
 def build(seed, ports=4, name="start_inside_frame", cuts=CUT_AFTER, rounds=1):
     stimulus, rng = new_case(name, ports, seed)
-    stimulus.set_speed(INGRESS, tb.SPEED_25G, rx_phase=rng.randrange(tb.PATTERN_PERIOD))
-    stimulus.notes["verdict_before_decision"] = True
-    # Runs on past a bound checker's report, so that every trial is seen
-    stimulus.notes["error_limit"] = 1000
-    configure(stimulus, per_port={INGRESS: {"mtu": MTU}})
-    unicast_entries(stimulus, (EGRESS,))
-    stimulus.go()
+    early_verdict_ingress(stimulus, rng, INGRESS, MTU, (EGRESS,))
 
     trials = [(cut, lane) for cut in cuts for lane in LANES] * rounds
     rng.shuffle(trials)
