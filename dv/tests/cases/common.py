@@ -4,6 +4,7 @@ import random
 
 from model import packets
 from model import registers as reg
+from model import speed as speed_rule
 from model.stimulus import Stimulus
 from model import timebase as tb
 
@@ -95,6 +96,19 @@ def cpu_waits(tally, log, scenario, arrivals):
     if not waits:
         tally.check("cpu-wait", False, "no CPU copy was delivered")
     return sorted(waits)
+
+
+def copy_departures(matcher):
+    """{(frame, egress): (expected copy, departed frame)} of every matched copy."""
+    return {(copy.frame_id, copy.egress): (copy, frame) for copy, frame in matcher.matched}
+
+
+def tx_timing(log, scenario, egress):
+    """Each port's PCS settings, then the transmit speed switches, the initial speeds and the
+    egress's transmit phase, as speed.tail_strobe() takes them."""
+    pcs = {int(port): values for port, values in scenario["pcs"].items()}
+    initial = {port: values["speed"] for port, values in pcs.items()}
+    return pcs, speed_rule.pattern_switches(log, "tx"), initial, pcs[egress]["tx_phase"]
 
 
 def counter_values(log):

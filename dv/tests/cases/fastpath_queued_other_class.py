@@ -1,6 +1,7 @@
 """A unicast frame to an egress for which a multicast copy of its own ingress is still queued."""
 
-from common import COUNTERS, SPEED_25G, configure, frame_cycles, new_case, source, station
+from common import COUNTERS, SPEED_25G, configure, copy_departures, frame_cycles, new_case
+from common import source, station, tx_timing
 from fastpath_meets_queued import decision_cycle
 from model import packets
 from model import speed as speed_rule
@@ -74,13 +75,8 @@ def build(seed):
 
 def check(tally, expected, log, matcher, scenario):
     """While B's queued copy to egress 6 has not gone by D - 2 of C, C is read from the buffer."""
-    departures = {}
-    for copy, frame in matcher.matched:
-        departures[(copy.frame_id, copy.egress)] = (copy, frame)
-    pcs = {int(port): values for port, values in scenario["pcs"].items()}
-    switches = speed_rule.pattern_switches(log, "tx")
-    initial = {port: values["speed"] for port, values in pcs.items()}
-    phase = pcs[EGRESS]["tx_phase"]
+    departures = copy_departures(matcher)
+    pcs, switches, initial, phase = tx_timing(log, scenario, EGRESS)
     held = idle_otherwise = 0
     for head, blocker, queued, unicast in scenario["notes"]["rounds"]:
         keys = [(head, HEAD_EGRESS), (blocker, EGRESS), (queued, EGRESS), (unicast, EGRESS)]

@@ -13,7 +13,8 @@ While B, decided before C, has not had its /T/ taken by D - 2 of C, egress 6 is 
 must be read from the buffer.
 """
 
-from common import COUNTERS, configure, frame_cycles, new_case, source, station
+from common import COUNTERS, configure, copy_departures, frame_cycles, new_case, source
+from common import station, tx_timing
 from fastpath_meets_queued import decision_cycle
 from model import packets
 from model import registers as reg
@@ -99,13 +100,8 @@ def build(seed):
 def check(tally, expected, log, matcher, scenario):
     """While a copy to egress 6 decided before C has not had its /T/ taken by D - 2 of C, C is
     read from the buffer."""
-    departures = {}
-    for copy, frame in matcher.matched:
-        departures[(copy.frame_id, copy.egress)] = (copy, frame)
-    pcs = {int(port): values for port, values in scenario["pcs"].items()}
-    switches = speed_rule.pattern_switches(log, "tx")
-    initial = {port: values["speed"] for port, values in pcs.items()}
-    phase = pcs[EGRESS]["tx_phase"]
+    departures = copy_departures(matcher)
+    pcs, switches, initial, phase = tx_timing(log, scenario, EGRESS)
     idle_otherwise = {}
     for kind, flood, blocker, queued, multicast in scenario["notes"]["rounds"]:
         ahead = [ident for ident in (flood, blocker, queued) if ident is not None]
