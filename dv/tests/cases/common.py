@@ -4,6 +4,7 @@ import random
 
 from model import packets
 from model import registers as reg
+from model import speed as speed_rule
 from model.stimulus import Stimulus
 from model import timebase as tb
 
@@ -55,6 +56,32 @@ def unicast_entries(stimulus, ports, vid=1):
         stimulus.uc_insert(vid, packets.mac_bytes(station(port)), port)
 
 
+def early_verdict_ingress(stimulus, rng, ingress, mtu, egresses):
+    """A 25G ingress at a random receive phase whose frames may end before their decision,
+    with the stations behind the egresses in the table. Starts traffic."""
+    stimulus.set_speed(ingress, SPEED_25G, rx_phase=rng.randrange(tb.PATTERN_PERIOD))
+    stimulus.notes["verdict_before_decision"] = True
+    # Runs on past a bound checker's report, so that every trial is seen
+    stimulus.notes["error_limit"] = 1000
+    configure(stimulus, per_port={ingress: {"mtu": mtu}})
+    unicast_entries(stimulus, egresses)
+    stimulus.go()
+
+
+def cpu_stalls(stimulus, rng, length, spells):
+    """Cycles the CPU's m_axis_tready through the spells from cycle 200 until length, then takes
+    every beat. A spell is (percent of beats taken, range of its length in cycles, chance); a
+    spell with a chance below 1 is drawn for on each pass and otherwise left out."""
+    cycle = 200
+    while cycle < length:
+        for percent, cycles, chance in spells:
+            if chance < 1 and rng.random() >= chance:
+                continue
+            stimulus.cpu_ready(percent, cycle=cycle)
+            cycle += rng.randrange(cycles.start, cycles.stop)
+    stimulus.cpu_ready(100, cycle=length)
+
+
 def cpu_waits(tally, log, scenario, arrivals):
     """Cycles from each listed CPU frame's end at its ingress to its header beat on m_axis,
     sorted, as (wait, frame, ingress). A frame that never arrived fails a check."""
@@ -69,6 +96,19 @@ def cpu_waits(tally, log, scenario, arrivals):
     if not waits:
         tally.check("cpu-wait", False, "no CPU copy was delivered")
     return sorted(waits)
+
+
+def copy_departures(matcher):
+    """{(frame, egress): (expected copy, departed frame)} of every matched copy."""
+    return {(copy.frame_id, copy.egress): (copy, frame) for copy, frame in matcher.matched}
+
+
+def tx_timing(log, scenario, egress):
+    """Each port's PCS settings, then the transmit speed switches, the initial speeds and the
+    egress's transmit phase, as speed.tail_strobe() takes them."""
+    pcs = {int(port): values for port, values in scenario["pcs"].items()}
+    initial = {port: values["speed"] for port, values in pcs.items()}
+    return pcs, speed_rule.pattern_switches(log, "tx"), initial, pcs[egress]["tx_phase"]
 
 
 def counter_values(log):
