@@ -360,6 +360,11 @@ class Switch:
         port_map = self.staging[reg.TBL_MAP_LO] | (self.staging[reg.TBL_MAP_HI] << 32)
         untag = self.staging[reg.TBL_UNTAG_LO] | (self.staging[reg.TBL_UNTAG_HI] << 32)
         # Bad arguments change nothing
+        if op > reg.TBL_OP_FLUSH_DYNAMIC or (table > reg.TBL_VLAN and op):
+            self.table_result = reg.TBL_BAD_ARG
+            self.table_writeback = {}
+            self.table_open = {}
+            return
         group_mac = (key >> 40) & 1
         if table == reg.TBL_UC and op == reg.TBL_OP_INSERT and (
                 group_mac or self.staging[reg.TBL_PORT] > self.num_ports):
