@@ -124,6 +124,8 @@ CASES += ("fastpath_queued_unicast_first",)
 CASES += ("jumbo_back_to_back",)
 # Short frames that end before their port stops and are decided while it is stopped
 CASES += ("stop_after_end",)
+# Every table operation on every table code, the ones that do not fit it included
+CASES += ("tbl_cmd_wrong_table",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
