@@ -148,6 +148,7 @@ class FrameMatcher:
                     if queue[index].must:
                         break
                 if found:
+                    found = (key, self.on_cycle(queue, found[1], frame))
                     break
             if not found:
                 # Look past required copies too, so one loss does not hide every later match
@@ -183,6 +184,21 @@ class FrameMatcher:
             for key, queue in keys.items():
                 for copy in queue[self.pointers[(port, key)]:]:
                     (self.missing if copy.must else self.dropped).append(copy)
+
+    def on_cycle(self, queue, index, frame):
+        """Among optional copies that fit a capture equally, up to the next required one, the
+        first whose fixed cycle is the capture's. Stomped runts of four bytes or less all leave
+        as the same inverted FCS, so without this a capture could be paired with an earlier
+        runt whose copy was dropped and be judged against that runt's cycle."""
+        if queue[index].must or queue[index].fixed_cycle in (None, frame.cycle):
+            return index
+        for later in range(index + 1, len(queue)):
+            copy = queue[later]
+            if copy.must:
+                break
+            if copy.fixed_cycle == frame.cycle and self.fits(copy, frame):
+                return later
+        return index
 
     def closest(self, frame):
         """Best guess at what an unexpected capture was meant to be, for the report."""
