@@ -10,6 +10,9 @@ RESET_CYCLES = 16
 # code_error of a frame whose data ends with the /S/ of the next frame of its port in place of
 # /T/. Its data must end just before lane 0 or 8.
 START_INSIDE = -2
+# code_error of a frame that ends with /T/ and is followed by the next frame of its port in the
+# first lane 0 or 8 after that /T/, with a gap of 1 to 8 bytes whatever the deficit
+CLOSE_FOLLOW = -3
 
 
 class Stimulus:

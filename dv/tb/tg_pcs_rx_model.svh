@@ -6,6 +6,9 @@ class tg_pcs_rx_model;
   // A code_error of this value ends the frame after its data with the /S/ of the next frame
   // of the queue instead of /T/, so the data must end just before lane 0 or 8
   localparam int START_INSIDE = -2;
+  // A code_error of this value ends the frame with /T/ as usual and starts the next frame of
+  // the queue in the first lane 0 or 8 after it, whatever the gap rule or its cycle says
+  localparam int CLOSE_FOLLOW = -3;
 
   int port;
   int speed;
@@ -115,6 +118,7 @@ class tg_pcs_rx_model;
           gap        = 0;
         end else if (position == PREAMBLE_BYTES + current.data.size() + 1) begin
           $fdisplay(log_fd, "rxend %0d %0d", current.id, cycle);
+          start_next = current.code_error == CLOSE_FOLLOW;
           current = null;
           gap = 1;
         end
