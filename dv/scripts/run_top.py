@@ -126,6 +126,8 @@ CASES += ("jumbo_back_to_back",)
 CASES += ("stop_after_end",)
 # Every table operation on every table code, the ones that do not fit it included
 CASES += ("tbl_cmd_wrong_table",)
+# Runts of 1 to 20 bytes, each followed on its port by a frame after the shortest gaps
+CASES += ("runt_close_follow",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
