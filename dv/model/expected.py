@@ -208,7 +208,10 @@ class Expected:
                     break
 
     def ignored(self, port, sof):
-        """A frame that starts while its port is stopped or before init is not even counted."""
+        """A frame that starts while its port is stopped, in a block reset or before init is not
+        even counted."""
+        if any(start <= sof < release for start, release in self.block_windows):
+            return True
         if self.stop_rule:
             if any(window_port == port and start <= sof < end for window_port, start, end in
                    self.stopped):

@@ -22,6 +22,22 @@ class TxFrame:
         return self.end == 3
 
 
+class Pins:
+    """Pins of one cycle near a block reset, each level a character (0, 1, x or z)."""
+
+    def __init__(self, values):
+        self.rst_n = values[0]
+        self.awvalid, self.awready = values[1]
+        self.wvalid, self.wready = values[2]
+        self.arvalid, self.arready = values[3]
+        self.s_tvalid, self.s_tready = values[4]
+        self.m_tvalid, self.m_tready = values[5]
+        self.pps_out = values[6]
+        # Hex masks of the transmit strobes and of the ports whose word is not /I/ in every lane
+        self.tx_strobe = values[7]
+        self.tx_busy = values[8]
+
+
 class RunLog:
     def __init__(self, path):
         self.rx = {}
@@ -31,6 +47,7 @@ class RunLog:
         self.cpu_beats = []
         self.injects = {}
         self.inject_aborts = []
+        self.inject_abort_cycles = []
         self.writes = []
         self.reads = []
         self.polls = []
@@ -45,6 +62,10 @@ class RunLog:
         self.aborts = []
         self.taken = []
         self.resets = []
+        # (cycle, picoseconds) of each rst_n fall inside a cycle
+        self.reset_falls = []
+        # {cycle: Pins} around each block reset
+        self.pins = {}
         # (port, cycle, speed) of each pattern change of the PCS models, per side
         self.pcs_speed = {"rx": [], "tx": []}
         self.epochs = {0: None}
@@ -79,6 +100,7 @@ class RunLog:
             self.injects[int(values[0])] = int(values[1])
         elif kind == "injabort":
             self.inject_aborts.append(int(values[0]))
+            self.inject_abort_cycles.append(int(values[1]))
         elif kind == "wr":
             issue, done = int(values[0]), int(values[1])
             self.writes.append((issue, done, int(values[2], 16), int(values[3], 16),
@@ -114,6 +136,10 @@ class RunLog:
             self.pending_write = self.pending_read = None
         elif kind == "reset":
             self.resets.append((int(values[0]), int(values[1])))
+        elif kind == "resetfall":
+            self.reset_falls.append((int(values[0]), int(values[1])))
+        elif kind == "pins" and len(values) == 10:
+            self.pins[int(values[0])] = Pins(values[1:])
         elif kind == "go":
             self.epochs[int(values[0])] = int(values[1])
         elif kind == "end":
@@ -130,10 +156,15 @@ class RunLog:
             self.unparsed.append(" ".join(fields))
 
     def cpu_frames(self):
-        """Group CPU stream beats into (first cycle, [beats]) per tlast."""
+        """Group CPU stream beats into (first cycle, [beats]) per tlast. A block reset ends a
+        frame too, so a frame that it cuts stands alone without tlast."""
         frames = []
         current = []
+        starts = [start for start, _ in self.resets[1:]]
         for beat in self.cpu_beats:
+            if current and any(current[-1][0] < start <= beat[0] for start in starts):
+                frames.append(current)
+                current = []
             current.append(beat)
             if beat[3]:
                 frames.append(current)

@@ -452,8 +452,15 @@ def check_cpu(tally, expected, log):
     pointers = {key: 0 for key in queues}
     delivered = 0
     events = []
+    starts = [start for start, _ in log.resets[1:]]
     for beats in log.cpu_frames():
         first = beats[0][1]
+        # A frame without tlast was cut by the block reset that follows it, or the run ended
+        if not beats[-1][3]:
+            tally.check("cpu-cut", any(start > beats[-1][0] for start in starts),
+                        f"CPU stream frame from cycle {beats[0][0]} has no tlast and no block "
+                        f"reset cut it")
+            continue
         # Every beat is full but the last of a frame, whose bytes sit in the low lanes;
         # an event is one full beat
         keeps = [keep for _, _, keep, _ in beats]
