@@ -54,8 +54,10 @@ class Stimulus:
         self.epoch += 1
         self.commands.append(("go", self.epoch))
 
-    def block_reset(self, cycle, length=8):
-        self.commands.append(("reset", self.epoch, cycle, length))
+    def block_reset(self, cycle, length=8, offset_ps=0):
+        """rst_n low for length cycles; with offset_ps it falls that long after the clock edge
+        that starts the first of them."""
+        self.commands.append(("reset", self.epoch, cycle, length, offset_ps))
 
     def pps(self, level, cycle=0):
         """Drive pps_in to level from the given cycle of the current epoch on."""
@@ -168,6 +170,8 @@ class Stimulus:
                 lines.append("poll {} {} {:x} {:x} {:x} {}".format(*command[1:]))
             elif kind == "go":
                 lines.append(f"go {command[1]}")
+            elif kind == "reset" and command[4]:
+                lines.append("areset {} {} {} {}".format(*command[1:]))
             elif kind == "reset":
                 lines.append(f"reset {command[1]} {command[2]} {command[3]}")
             elif kind in ("speed", "speedgap"):

@@ -7,11 +7,15 @@ module tg_tb_top;
 
   localparam int unsigned HALF_PERIOD_PS = 1552;
   localparam longint unsigned FIRST_RESET_CYCLES = 16;
+  // Cycles after each release for which the pins of the block reset's table are logged
+  localparam longint unsigned PIN_WINDOW = 24;
 
   typedef struct {
     int epoch;
     longint unsigned cycle;
     longint unsigned length;
+    // Picoseconds after the clock edge at which rst_n falls, 0 for the edge itself
+    int unsigned offset_ps;
   } tg_reset_t;
 
   typedef struct {
@@ -151,7 +155,11 @@ module tg_tb_top;
   bit pps_in_level;
   logic pps_out_seen;
   longint unsigned cycle;
+  longint unsigned reset_start;
   longint unsigned reset_end;
+  int unsigned reset_offset_ps;
+  event reset_fall;
+  longint unsigned edge_ps;
   longint unsigned max_cycles;
   longint unsigned drain_cycles;
   bit stimulus_done;
@@ -231,11 +239,15 @@ module tg_tb_top;
           command.epoch = epoch;
           axil_master.add(command);
         end
-        "reset": begin
+        "reset", "areset": begin
           code = $fscanf(fd, "%d %d %d", epoch, at, span);
           reset_item.epoch = epoch;
           reset_item.cycle = at;
           reset_item.length = span;
+          reset_item.offset_ps = 0;
+          if (keyword == "areset") code = $fscanf(fd, "%d", reset_item.offset_ps);
+          if (reset_item.offset_ps >= 2 * HALF_PERIOD_PS)
+            $fatal(1, "reset offset %0d ps is not inside a clock period", reset_item.offset_ps);
           reset_queue.push_back(reset_item);
         end
         "speed": begin
@@ -307,7 +319,9 @@ module tg_tb_top;
 
     cycle = 0;
     in_reset = 1'b1;
+    reset_start = 0;
     reset_end = FIRST_RESET_CYCLES;
+    reset_offset_ps = 0;
     last_activity = 0;
     stimulus_done = 1'b0;
     pps_in_level = 1'b0;
@@ -334,7 +348,9 @@ module tg_tb_top;
     while (reset_queue.size() != 0 && epoch_due(
         reset_queue[0].epoch, cycle, reset_queue[0].cycle
     )) begin
+      if (!in_reset) reset_start = cycle;
       reset_end = cycle + reset_queue[0].length;
+      reset_offset_ps = reset_queue[0].offset_ps;
       $fdisplay(log_fd, "reset %0d %0d", cycle, reset_end);
       void'(reset_queue.pop_front());
     end
@@ -370,8 +386,10 @@ module tg_tb_top;
       void'(armed_changes.pop_front());
     end
 
+    // An assertion inside the cycle leaves rst_n high at the edge and lowers it later
     in_reset = cycle < reset_end;
-    rst_n <= !in_reset;
+    if (in_reset && rst_n && reset_offset_ps != 0) ->reset_fall;
+    else rst_n <= !in_reset;
 
     for (int port = 0; port < NUM_PORTS; port++) begin
       tb_dut_rx_valid[port]  <= rx_model[port].step(cycle, data, control);
@@ -411,8 +429,31 @@ module tg_tb_top;
     tb_dut_pps <= pps_in_level;
   endfunction
 
+  initial begin
+    forever begin
+      @(reset_fall);
+      #(reset_offset_ps) rst_n = 1'b0;
+      $fdisplay(log_fd, "resetfall %0d %0d", cycle, $time - edge_ps);
+    end
+  end
+
+  // Pins of every row of the block reset's table, as sampled at this edge
+  function automatic void log_pins();
+    logic [NUM_PORTS-1:0] tx_busy;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      tx_busy[port] = dut_tb_tx_ctrl[port] !== '1
+          || dut_tb_tx_data[port] !== {LANES{XGMII_IDLE}};
+    end
+    $fdisplay(log_fd, "pins %0d %b %b%b %b%b %b%b %b%b %b%b %b %h %h", cycle, rst_n,
+              tb_dut_awvalid, dut_tb_awready, tb_dut_wvalid, dut_tb_wready, tb_dut_arvalid,
+              dut_tb_arready, tb_dut_s_tvalid, dut_tb_s_tready, dut_tb_m_tvalid, tb_dut_m_tready,
+              dut_tb_pps, tb_dut_tx_strobe, tx_busy);
+  endfunction
+
   always @(posedge clk) begin
+    edge_ps = $time;
     // Sample the cycle that ends at this edge
+    if (cycle >= reset_start && cycle < reset_end + PIN_WINDOW) log_pins();
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (port == trace_port && (tb_dut_tx_strobe[port] || tb_dut_rx_valid[port]))
         $fdisplay(
