@@ -124,6 +124,8 @@ CASES += ("fastpath_queued_unicast_first",)
 CASES += ("jumbo_back_to_back",)
 # Short frames that end before their port stops and are decided while it is stopped
 CASES += ("stop_after_end",)
+# The block reset's release, cycle by cycle at every interface, after resets in mid-traffic
+CASES += ("reset_release_cycle",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
