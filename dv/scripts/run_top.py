@@ -128,6 +128,8 @@ CASES += ("stop_after_end",)
 CASES += ("tbl_cmd_wrong_table",)
 # Runts of 1 to 20 bytes, each followed on its port by a frame after the shortest gaps
 CASES += ("runt_close_follow",)
+# The block reset's release, cycle by cycle at every interface, after resets in mid-traffic
+CASES += ("reset_release_cycle",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
