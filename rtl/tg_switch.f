@@ -5,7 +5,7 @@ rtl/common/tg_crc32_16.sv
 rtl/common/tg_fifo_small.sv
 rtl/common/tg_ram_1p.sv
 rtl/common/tg_ram_1r1w.sv
-rtl/common/tg_reset_sync.sv
+rtl/common/tg_reset_stage.sv
 rtl/common/tg_sync_2ff.sv
 
 rtl/rx/tg_rx_decode.sv

@@ -8,6 +8,7 @@ rtl/tg_pkg.sv
 
 dv/formal/ram/tg_ram_1p.sv
 dv/formal/ram/tg_ram_1r1w.sv
+rtl/common/tg_reset_stage.sv
 
 rtl/ibm/tg_ibm_pkg.sv
 rtl/egress/tg_egress_pkg.sv

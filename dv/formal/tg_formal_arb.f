@@ -2,6 +2,7 @@
 +define+TG_NUM_PORTS=4
 +define+TG_PAGES_PER_PORT=8
 rtl/tg_pkg.sv
+rtl/common/tg_reset_stage.sv
 -y rtl/arb
 +libext+.sv
 dv/formal/tg_formal_rounds.sv

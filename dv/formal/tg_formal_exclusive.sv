@@ -118,7 +118,7 @@ endmodule
 
 bind tg_arbiter tg_formal_exclusive u_formal_exclusive (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .arb_ibm_grant(arb_ibm_grant),
     .ibm_arb_release(ibm_arb_release),
     .egress_busy_q(egress_busy_q),

@@ -174,7 +174,7 @@ endmodule
 
 bind tg_ibm tg_formal_pages u_formal_pages (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .free_init_done(init_done),
     .free_count(free_pages),
     .free_pop(u_free_list.pop),

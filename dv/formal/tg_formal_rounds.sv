@@ -415,7 +415,7 @@ endmodule
 
 bind tg_arbiter tg_formal_rounds u_formal_rounds (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .ibm_arb_req(ibm_arb_req),
     .arb_ibm_grant(arb_ibm_grant),
     .enable_map_q(enable_map_q),

@@ -32,6 +32,15 @@ module tg_arbiter
     output tg_launch_t arb_egress_launch[NUM_XPORTS]
 );
 
+  // Second reset synchronizer stage
+  logic unit_rst_n;
+
+  tg_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   // The CPU egress stays closed this long after a release so that the
   // last beats of the previous frame, still in the crossbar, show in
   // cpu_room_words before the next room check is sampled.
@@ -122,8 +131,8 @@ module tg_arbiter
   logic [PORT_W-1:0] egress_commit_src[NUM_XPORTS];
   logic [STREAM_W-1:0] egress_commit_stream[NUM_XPORTS];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       speed_map_q  <= '1;
       enable_map_q <= '0;
     end else begin
@@ -207,7 +216,7 @@ module tg_arbiter
 
   tg_arb_request u_request (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .ibm_arb_req(ibm_arb_req),
       .arb_ibm_grant(arb_ibm_grant),
       .speed_map_q(speed_map_q),
@@ -238,7 +247,7 @@ module tg_arbiter
 
   tg_arb_grant u_grant (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .unicast_request_q(unicast_request_q),
       .multicast_request_q(multicast_request_q),
       .egress_accept(egress_accept),
@@ -262,7 +271,7 @@ module tg_arbiter
 
   tg_arb_accept u_accept (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .grant_q(grant_q),
       .unicast_request_q(unicast_request_q),
       .multicast_request_q(multicast_request_q),
@@ -351,8 +360,8 @@ module tg_arbiter
   // Egress state and connections. The end beat of a copy enters the crossbar
   // in the cycle of its release, and the next source sends from the cycle
   // after, when its connection is in place, so no idle cycle lies between.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       egress_busy_q <= '0;
       egress_stale_q <= '0;
       egress_ending_q <= '0;
@@ -386,8 +395,8 @@ module tg_arbiter
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       cpu_hold_q <= '0;
     end else if (egress_release[CPU_PORT]) begin
       cpu_hold_q <= CPU_HOLD_W'(CPU_HOLD_CYCLES);
@@ -449,16 +458,16 @@ module tg_arbiter
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge unit_rst_n) begin
+      if (!unit_rst_n) begin
         stream_busy_q[i] <= '0;
       end else begin
         stream_busy_q[i] <= (stream_busy_q[i] & ~stream_release) | stream_take;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge unit_rst_n) begin
+      if (!unit_rst_n) begin
         ingress_rate_q[i] <= '0;
       end else if (commit_rate == RATE_25G) begin
         ingress_rate_q[i] <= rate_plus_fast;
@@ -470,8 +479,8 @@ module tg_arbiter
     end
 
     for (genvar s = 0; s < STREAMS; s++) begin : g_stream
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always_ff @(posedge clk or negedge unit_rst_n) begin
+        if (!unit_rst_n) begin
           stream_rate_q[i][s] <= '0;
         end else if (stream_take[s]) begin
           stream_rate_q[i][s] <= commit_rate;
@@ -500,8 +509,8 @@ module tg_arbiter
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       for (int i = 0; i < NUM_XPORTS; i++) begin
         arb_ibm_chain[i] <= '0;
       end
@@ -527,8 +536,8 @@ module tg_arbiter
 
   // Grant and launch registers. The valid bits load every cycle and the
   // fields only with their valid bit, as they are read only under it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       for (int i = 0; i < NUM_XPORTS; i++) begin
         arb_ibm_grant[i] <= '0;
       end
@@ -547,8 +556,8 @@ module tg_arbiter
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       for (int e = 0; e < NUM_XPORTS; e++) begin
         arb_egress_launch[e] <= '0;
       end

@@ -512,7 +512,7 @@ endmodule
 
 bind tg_arbiter tg_arbiter_chk u_arbiter_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .egress_idle_map(egress_idle_map),
     .cpu_room_words(cpu_room_words),
     .ibm_arb_req(ibm_arb_req),

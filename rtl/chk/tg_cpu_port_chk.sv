@@ -151,7 +151,7 @@ endmodule
 
 bind tg_cpu_port tg_cpu_port_chk u_cpu_port_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .ctl(ctl),
     .s_axis_tlast(s_axis_tlast),
     .s_axis_tvalid(s_axis_tvalid),

@@ -96,7 +96,7 @@ endmodule
 
 bind tg_ctrl tg_ctrl_chk u_ctrl_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .s_axil_awvalid(s_axil_awvalid),
     .s_axil_awready(s_axil_awready),
     .s_axil_wvalid(s_axil_wvalid),

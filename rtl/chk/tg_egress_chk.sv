@@ -154,7 +154,7 @@ endmodule
 
 bind tg_egress tg_egress_chk u_egress_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .port_off(port_off),
     .wait_header_q(wait_header_q),
     .fifo_write(fifo_write),

@@ -372,7 +372,7 @@ endmodule
 
 bind tg_ibm tg_ibm_chk u_ibm_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .read_valid(read_valid),
     .read_word(read_word),
     .read_frame_words(frame_state[read_frame].words),

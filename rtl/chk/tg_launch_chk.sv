@@ -86,7 +86,7 @@ bind tg_egress tg_launch_chk #(
     .OCC_W($clog2(tg_pkg::EGRESS_FIFO_WORDS + 1) + 1)
 ) u_launch_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .port_off(port_off),
     .cfg_speed(cfg.speed),
     .fifo_write(fifo_write),

@@ -110,7 +110,7 @@ endmodule
 
 bind tg_lookup tg_lookup_chk u_lookup_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .init_done(init_done),
     .rx_beat_valid(rx_beat_valid),
     .rx_beat(rx_beat),

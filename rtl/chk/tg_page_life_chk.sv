@@ -184,7 +184,7 @@ endmodule
 
 bind tg_ibm tg_page_life_chk u_page_life_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .free_init_done(init_done),
     .free_count(free_pages),
     .free_pop(u_free_list.pop),

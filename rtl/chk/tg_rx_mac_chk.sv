@@ -134,7 +134,7 @@ bind tg_rx_mac tg_rx_mac_chk #(
     .FRAME_CFG_DEPTH(FRAME_CFG_DEPTH)
 ) u_tg_rx_mac_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .ctl(ctl),
     .init_done(init_done),
     .rx_beat_valid(rx_beat_valid),

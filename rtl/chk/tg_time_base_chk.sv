@@ -101,7 +101,7 @@ endmodule
 
 bind tg_time_base tg_time_base_chk u_tg_time_base_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .tb_ctl(tb_ctl),
     .tb_stat(tb_stat),
     .pps_out(pps_out),

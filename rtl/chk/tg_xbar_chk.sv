@@ -76,7 +76,7 @@ bind tg_xbar tg_xbar_chk #(
     .LINE_OUT_REGISTER(LINE_OUT_REGISTER)
 ) u_xbar_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .ibm_xbar_beat(ibm_xbar_beat),
     .arb_xbar_conn(arb_xbar_conn),
     .xbar_egress_beat(xbar_egress_beat)

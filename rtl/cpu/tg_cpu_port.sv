@@ -50,6 +50,15 @@ module tg_cpu_port
     output logic inject_drop
 );
 
+  // Second reset synchronizer stage
+  logic unit_rst_n;
+
+  tg_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   localparam int unsigned FIFO_WORDS = 640;
   localparam int unsigned EVENT_DEPTH = 8;
 
@@ -79,7 +88,7 @@ module tg_cpu_port
 
   tg_cpu_inject u_inject (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .ctl(ctl),
       .time_now(time_now),
       .s_axis_tdata(s_axis_tdata),
@@ -100,7 +109,7 @@ module tg_cpu_port
       .FIFO_WORDS(FIFO_WORDS)
   ) u_extract (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .ctl(ctl),
       .xbar_egress_beat(xbar_egress_beat),
       .egress_room(egress_room),
@@ -120,7 +129,7 @@ module tg_cpu_port
       .DEPTH(EVENT_DEPTH)
   ) u_event_queue (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .port_stopped(port_stopped),
       .lookup_cpu_event(lookup_cpu_event),
       .cpu_lookup_event_ready(cpu_lookup_event_ready),
@@ -132,7 +141,7 @@ module tg_cpu_port
 
   tg_cpu_stream_out u_stream_out (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .word_valid(word_valid),
       .word_data(word_data),
       .word_pop(word_pop),

@@ -51,6 +51,15 @@ module tg_ctrl
     input logic [NUM_XPORTS-1:0] port_busy_map
 );
 
+  // Second reset synchronizer stage
+  logic unit_rst_n;
+
+  tg_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   localparam int unsigned EVENT_ACC_W = 12;
   localparam int unsigned BYTE_ACC_W = 26;
 
@@ -97,7 +106,7 @@ module tg_ctrl
 
   tg_axil_slave u_axil_slave (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .s_axil_awaddr(s_axil_awaddr),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
@@ -129,7 +138,7 @@ module tg_ctrl
 
   tg_reg_file u_reg_file (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .reg_write_valid(reg_write_valid),
       .reg_write_addr(reg_write_addr),
       .reg_write_data(reg_write_data),
@@ -151,7 +160,7 @@ module tg_ctrl
 
   tg_shadow u_shadow (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .reg_write_valid(reg_write_valid),
       .reg_write_addr(reg_write_addr),
       .reg_write_data(reg_write_data),
@@ -171,7 +180,7 @@ module tg_ctrl
       .BYTE_ACC_W (BYTE_ACC_W)
   ) u_stats (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .rx_stat_evt(rx_stat_evt),
       .ibm_stats_event(ibm_stats_event),
       .tx_stat_evt(tx_stat_evt),
@@ -186,7 +195,7 @@ module tg_ctrl
       .ACC_W(BYTE_ACC_W)
   ) u_counter_bank (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .read_valid(counter_read_valid),
       .read_port(reg_read_addr[8+:PORT_W]),
       .read_counter(reg_read_addr[7:3]),
@@ -208,8 +217,8 @@ module tg_ctrl
   // Read response
   assign counter_read_valid = reg_read_valid && counter_maps(reg_read_addr);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       plain_read_done_q  <= 1'b0;
       plain_read_data_q  <= '0;
       plain_read_error_q <= 1'b0;

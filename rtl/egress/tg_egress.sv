@@ -39,6 +39,15 @@ module tg_egress
     output logic [PORT_W-1:0] speed_hold_port
 );
 
+  // Second reset synchronizer stage
+  logic unit_rst_n;
+
+  tg_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   // Cycles after a rise of the committed speed in which the prefill on the
   // newest beat may still be the reader's old one
   localparam int unsigned RISE_GUARD_CYCLES = 16;
@@ -122,8 +131,8 @@ module tg_egress
   assign fifo_write = xbar_egress_beat.valid && !beat_drop &&
       (!wait_header_q || xbar_egress_beat.beat.hdr);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       wait_header_q <= 1'b1;
       stale_beat_q  <= 1'b0;
       port_off_q    <= 1'b0;
@@ -161,8 +170,8 @@ module tg_egress
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       unsent_q  <= '0;
       discard_q <= '0;
     end else begin
@@ -194,8 +203,8 @@ module tg_egress
     tx_history[TX_SET_LEAD:1] = tx_history_q;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       tx_history_q <= '0;
     end else begin
       tx_history_q <= tx_history[TX_SET_LEAD-1:0];
@@ -209,8 +218,8 @@ module tg_egress
   // guard has brought the reader's new figure, because a slow stream may send
   // nothing for longer than the guard. A fast-path copy held back by a rise
   // then waits for the full threshold.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       beat_prefill_q   <= '0;
       rise_guard_q     <= '0;
       rise_beat_wait_q <= 1'b0;
@@ -258,7 +267,7 @@ module tg_egress
 
   tg_egress_fifo u_fifo (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .fifo_flush(port_off),
       .fifo_write(fifo_write),
       .fifo_wdata(fifo_wdata),
@@ -274,7 +283,7 @@ module tg_egress
 
   tg_editor u_editor (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .editor_flush(port_off),
       .tx_history(tx_history),
       .start_waiting(start_waiting),
@@ -305,7 +314,7 @@ module tg_egress
 
   tg_framer u_framer (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .framer_flush(port_off),
       .cycle_now(time_now.cycle),
       .launch(launch),
@@ -351,7 +360,7 @@ module tg_egress
 
   tg_departure_stamp u_stamp (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .stamp_flush(port_off),
       .stamp_start(start_taken),
       .stamp_lane8(start_lane8),
@@ -362,8 +371,8 @@ module tg_egress
       .departure(departure)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       egress_idle <= 1'b0;
     end else begin
       egress_idle <= fifo_empty && !xbar_egress_beat.valid && editor_idle && framer_idle &&

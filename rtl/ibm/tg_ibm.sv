@@ -49,6 +49,15 @@ module tg_ibm
     output logic [NUM_XPORTS-1:0] ibm_busy_map
 );
 
+  // Second reset synchronizer stage
+  logic unit_rst_n;
+
+  tg_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   // Frame table
   logic [PAGE_W-1:0] page_link[PAGES];
   tg_ibm_frame_state_t frame_state[PAGES];
@@ -132,7 +141,7 @@ module tg_ibm
 
   tg_ibm_free_list u_free_list (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .pop(free_pop),
       .head_page(free_head_page),
       .writer_push(writer_free_push),
@@ -145,7 +154,7 @@ module tg_ibm
 
   tg_ibm_banks u_banks (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .write_valid(bank_write_valid),
       .write_addr(bank_write_addr),
       .write_data(bank_write_data),
@@ -158,7 +167,7 @@ module tg_ibm
       .PORT(PORT)
   ) u_writer (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .ctl(ctl),
       .cfg(cfg),
       .egress_fast_map(egress_fast_map),
@@ -229,8 +238,8 @@ module tg_ibm
   assign rx_header_beat = rx_beat_valid && rx_beat.hdr;
   assign bypass_target  = rx_header_beat ? !bypass_select_q : bypass_select_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       bypass_select_q <= 1'b0;
     end else if (rx_header_beat) begin
       bypass_select_q <= !bypass_select_q;
@@ -247,7 +256,7 @@ module tg_ibm
 
     tg_ibm_bypass u_bypass (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .rx_beat_valid(rx_beat_valid && (bypass_target == 1'(unit))),
         .rx_beat(rx_beat),
         .collect_enable(PORT != CPU_PORT),
@@ -273,7 +282,7 @@ module tg_ibm
 
   tg_ibm_queues u_queues (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .ctl(ctl),
       .global_cfg(global_cfg),
       .egress_fast_map(egress_fast_map),
@@ -327,7 +336,7 @@ module tg_ibm
 
   tg_ibm_reader u_reader (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .stream_start(stream_start),
       .stream_chain(stream_chain),
       .egress_fast_map(egress_fast_map),
@@ -365,8 +374,8 @@ module tg_ibm
   );
 
   // The registered map feeds a wide OR across every buffer manager
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       ibm_busy_map <= '0;
     end else begin
       ibm_busy_map <= stale_map | (own_stale ? NUM_XPORTS'(1) << PORT : '0);
@@ -383,8 +392,8 @@ module tg_ibm
   // so the holds of this port are summed like the stomped copies.
   logic [NUM_XPORTS-1:0] speed_hold_map_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       speed_hold_map_q <= '0;
     end else begin
       for (int egress = 0; egress < NUM_XPORTS; egress++) begin
@@ -394,8 +403,8 @@ module tg_ibm
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       decision_stomp_map_q <= '0;
       ibm_stats_event <= '0;
     end else begin

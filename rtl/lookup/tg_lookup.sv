@@ -38,6 +38,15 @@ module tg_lookup
     output logic init_done
 );
 
+  // Second reset synchronizer stage
+  logic unit_rst_n;
+
+  tg_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   // Port side
   tg_lkp_req_t port_da_req[NUM_PORTS];
   tg_lkp_req_t port_sa_req[NUM_PORTS];
@@ -60,7 +69,7 @@ module tg_lookup
 
     tg_parser u_parser (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .init_done(init_done),
         .port_speed(port_cfg[port].speed),
         .port_learn_en(port_cfg[port].learn_en),
@@ -84,7 +93,7 @@ module tg_lookup
         .PORT(port)
     ) u_decide (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .global_cfg(global_cfg),
         .parser_key_valid(key_valid),
         .parser_key_vid(key_vid),
@@ -121,7 +130,7 @@ module tg_lookup
 
   tg_update_engine u_engine (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .global_aging_period(global_cfg.aging_period),
       .ctrl_lookup_cmd(ctrl_lookup_cmd),
       .lookup_ctrl_rsp(lookup_ctrl_rsp),
@@ -155,7 +164,7 @@ module tg_lookup
 
     tg_lookup_copy u_copy (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .init_active(init_active),
         .init_addr(init_addr),
         .port_copy_da_req(da_req),
@@ -180,7 +189,7 @@ module tg_lookup
   // Learn requests
   tg_learn_queue u_learn_queue (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .port_queue_learn(port_learn_req),
       .queue_engine_learn(queue_engine_learn),
       .engine_queue_pop(engine_queue_pop),
@@ -192,7 +201,7 @@ module tg_lookup
       .INPUTS(NUM_PORTS)
   ) u_sa_drop_merge (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .merge_in(copy_sa_drop),
       .merge_out(lookup_stat_evt.sa_lookup_drop)
   );
@@ -201,7 +210,7 @@ module tg_lookup
       .INPUTS(NUM_PORTS)
   ) u_learn_drop_merge (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .merge_in(queue_learn_drop),
       .merge_out(lookup_stat_evt.learn_drop)
   );

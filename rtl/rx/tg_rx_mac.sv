@@ -36,6 +36,15 @@ module tg_rx_mac
     output tg_rx_evt_t rx_stat_evt
 );
 
+  // Second reset synchronizer stage
+  logic unit_rst_n;
+
+  tg_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -49,8 +58,8 @@ module tg_rx_mac
   logic [LEN_W-1:0] cfg_mtu_q;
   logic rx_block;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       cfg_mtu_q <= LEN_W'(MTU_MIN);
     end else begin
       if (cfg.mtu < LEN_W'(MTU_MIN)) begin
@@ -87,7 +96,7 @@ module tg_rx_mac
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_decode (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .rx_block(rx_block),
       .cfg_mtu(cfg_mtu_q),
       .pcs_rx_valid(pcs_rx_valid),
@@ -111,7 +120,7 @@ module tg_rx_mac
 
   tg_rx_sof_stamp u_sof_stamp (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .cfg_speed(cfg.speed),
       .cfg_rx_comp(cfg.rx_comp),
       .time_sec_low(time_now.sec[31:0]),
@@ -134,7 +143,7 @@ module tg_rx_mac
       .QUEUE_INDEX_W(QUEUE_INDEX_W)
   ) u_fcs_check (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .dec_crc_valid(dec_crc_valid),
       .dec_crc_last(dec_crc_last),
       .dec_crc_restart(dec_crc_restart),
@@ -156,7 +165,7 @@ module tg_rx_mac
       .DEPTH(QUEUE_DEPTH)
   ) u_out_queue (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .queue_write(dec_queue_write),
       .queue_wbeat(dec_queue_beat),
       .queue_wcycle(time_now.cycle),
@@ -194,8 +203,8 @@ module tg_rx_mac
   assign frame_cfg_pop = rx_beat_valid && rx_beat.sop && (frame_cfg_count_q != '0);
   assign frame_cfg_slot = frame_cfg_count_q - FRAME_CFG_COUNT_W'(frame_cfg_pop);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       cfg_rx_q <= '0;
       frame_cfg_count_q <= '0;
       for (int entry = 0; entry < FRAME_CFG_DEPTH; entry++) begin

@@ -20,6 +20,15 @@ module tg_time_base
     output tg_time_t port_time[NUM_XPORTS]
 );
 
+  // Second reset synchronizer stage
+  logic unit_rst_n;
+
+  tg_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   tg_time_full_t src_time;
   logic src_second;
   tg_time_full_t stat_time;
@@ -33,7 +42,7 @@ module tg_time_base
       .LEAD(TIME_DIST_STAGES)
   ) u_counter (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .tb_ctl(tb_ctl),
       .src_time(src_time),
       .src_second(src_second)
@@ -43,7 +52,7 @@ module tg_time_base
       .STAGES(TIME_DIST_STAGES)
   ) u_dist (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .src_time(src_time),
       .src_second(src_second),
       .port_time(port_time),
@@ -53,7 +62,7 @@ module tg_time_base
 
   tg_time_pps u_pps (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .pps_in(pps_in),
       .pps_out_en(tb_ctl.pps_out_en),
       .pps_out_cycles(tb_ctl.pps_out_cycles),

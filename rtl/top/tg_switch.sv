@@ -55,6 +55,7 @@ module tg_switch
     output logic pps_out
 );
 
+  logic sync_unit_rst_n;
   logic core_rst_n;
 
   // Settings and controls
@@ -130,16 +131,25 @@ module tg_switch
   logic [CYCLE_W-1:0] cpu_ibm_sof_cycle;
   tg_fwd_t cpu_ibm_fwd;
 
-  tg_reset_sync u_reset_sync (
+  // The reset synchronizer's second register sits in each unit, so every
+  // unit's reset tree starts inside its own layout. The registers of this
+  // level take their own second stage.
+  tg_reset_stage u_reset_sync (
       .clk(clk),
       .rst_in_n(rst_n),
+      .rst_out_n(sync_unit_rst_n)
+  );
+
+  tg_reset_stage u_reset_core (
+      .clk(clk),
+      .rst_in_n(sync_unit_rst_n),
       .rst_out_n(core_rst_n)
   );
 
   // Control and statistics
   tg_ctrl u_ctrl (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(sync_unit_rst_n),
       .s_axil_awaddr(s_axil_awaddr),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
@@ -209,7 +219,7 @@ module tg_switch
   // Time base
   tg_time_base u_time_base (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(sync_unit_rst_n),
       .tb_ctl(tb_ctl),
       .tb_stat(tb_stat),
       .pps_in(pps_in),
@@ -223,7 +233,7 @@ module tg_switch
         .PORT(port)
     ) u_rx_mac (
         .clk(clk),
-        .rst_n(core_rst_n),
+        .rst_n(sync_unit_rst_n),
         .ctl(port_ctl[port]),
         .cfg(port_cfg[port]),
         .init_done(init_done),
@@ -253,7 +263,7 @@ module tg_switch
   // Lookup
   tg_lookup u_lookup (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(sync_unit_rst_n),
       .port_cfg(rx_frame_cfg),
       .port_ctl(port_ctl[0:NUM_PORTS-1]),
       .global_cfg(global_cfg),
@@ -275,7 +285,7 @@ module tg_switch
         .PORT(port)
     ) u_ibm (
         .clk(clk),
-        .rst_n(core_rst_n),
+        .rst_n(sync_unit_rst_n),
         .ctl(port_ctl[port]),
         .cfg(ibm_rx_cfg[port]),
         .global_cfg(global_cfg),
@@ -323,7 +333,7 @@ module tg_switch
   // Arbiter and crossbar
   tg_arbiter u_arbiter (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(sync_unit_rst_n),
       .egress_fast_map(egress_fast_map),
       .egress_enable_map(egress_enable_map),
       .egress_idle_map(egress_idle_map),
@@ -343,7 +353,7 @@ module tg_switch
       .LINE_OUT_REGISTER(1'b0)
   ) u_xbar (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(sync_unit_rst_n),
       .ibm_xbar_beat(ibm_xbar_beat),
       .arb_xbar_conn(arb_xbar_conn),
       .xbar_egress_beat(xbar_egress_beat)
@@ -357,7 +367,7 @@ module tg_switch
         .PORT(port)
     ) u_egress (
         .clk(clk),
-        .rst_n(core_rst_n),
+        .rst_n(sync_unit_rst_n),
         .ctl(port_ctl[port]),
         .cfg(port_cfg[port]),
         .global_cfg(global_cfg),
@@ -385,7 +395,7 @@ module tg_switch
   // CPU port
   tg_cpu_port u_cpu_port (
       .clk(clk),
-      .rst_n(core_rst_n),
+      .rst_n(sync_unit_rst_n),
       .ctl(port_ctl[CPU_PORT]),
       .global_cfg(global_cfg),
       .time_now(port_time[CPU_PORT]),

@@ -1,4 +1,5 @@
 rtl/tg_pkg.sv
+rtl/common/tg_reset_stage.sv
 rtl/arb/tg_round_robin_pick.sv
 rtl/arb/tg_arb_fast.sv
 rtl/arb/tg_arb_grant.sv

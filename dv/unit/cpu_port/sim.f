@@ -2,6 +2,7 @@ rtl/tg_pkg.sv
 rtl/common/tg_ram_1r1w.sv
 rtl/common/tg_crc32_16.sv
 rtl/common/tg_fifo_small.sv
+rtl/common/tg_reset_stage.sv
 rtl/cpu/tg_cpu_inject.sv
 rtl/cpu/tg_cpu_extract.sv
 rtl/cpu/tg_cpu_event_queue.sv

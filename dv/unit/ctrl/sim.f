@@ -1,5 +1,6 @@
 rtl/tg_pkg.sv
 rtl/common/tg_ram_1r1w.sv
+rtl/common/tg_reset_stage.sv
 rtl/ctrl/tg_axil_slave.sv
 rtl/ctrl/tg_reg_file.sv
 rtl/ctrl/tg_shadow.sv

@@ -1,6 +1,7 @@
 rtl/tg_pkg.sv
 rtl/common/tg_crc32_16.sv
 rtl/common/tg_ram_1r1w.sv
+rtl/common/tg_reset_stage.sv
 rtl/egress/tg_egress_pkg.sv
 rtl/egress/tg_egress_fifo.sv
 rtl/egress/tg_egress_parse.sv

@@ -1,6 +1,7 @@
 rtl/tg_pkg.sv
 rtl/common/tg_ram_1p.sv
 rtl/common/tg_ram_1r1w.sv
+rtl/common/tg_reset_stage.sv
 rtl/ibm/tg_ibm_pkg.sv
 rtl/ibm/tg_ibm_fifo.sv
 rtl/ibm/tg_ibm_banks.sv

@@ -2,6 +2,7 @@
 rtl/tg_pkg.sv
 rtl/common/tg_ram_1p.sv
 rtl/common/tg_fifo_small.sv
+rtl/common/tg_reset_stage.sv
 rtl/lookup/tg_lookup_pkg.sv
 rtl/lookup/tg_hash.sv
 rtl/lookup/tg_hash_pair.sv

@@ -1,5 +1,6 @@
 rtl/tg_pkg.sv
 rtl/common/tg_crc32_16.sv
+rtl/common/tg_reset_stage.sv
 rtl/rx/tg_rx_decode.sv
 rtl/rx/tg_rx_sof_stamp.sv
 rtl/rx/tg_rx_fcs_check.sv

@@ -1,5 +1,6 @@
 rtl/tg_pkg.sv
 rtl/common/tg_sync_2ff.sv
+rtl/common/tg_reset_stage.sv
 rtl/time/tg_time_pkg.sv
 rtl/time/tg_time_counter.sv
 rtl/time/tg_time_dist.sv

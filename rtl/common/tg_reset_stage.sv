@@ -1,19 +1,15 @@
-// Reset synchronizer with asynchronous assert and clocked release
-module tg_reset_sync (
+// One register stage of the block's reset synchronizer
+module tg_reset_stage (
     input  logic clk,
     input  logic rst_in_n,
     output logic rst_out_n
 );
 
-  logic meta_q;
-
   always_ff @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin
-      meta_q <= 1'b0;
       rst_out_n <= 1'b0;
     end else begin
-      meta_q <= 1'b1;
-      rst_out_n <= meta_q;
+      rst_out_n <= 1'b1;
     end
   end
 
