@@ -28,6 +28,12 @@ module tg_formal_arb_top
 
   assign rst_n = (reset_count_q == 2'd2);
 
+  // The units' reset pins rise a cycle ahead of rst_n, so that their own
+  // reset stages release them in the cycle that rst_n rises, as in the switch
+  logic unit_pin_rst_n;
+
+  assign unit_pin_rst_n = (reset_count_q != 2'd0);
+
   // Speed and enable maps, held after reset
   logic [NUM_XPORTS-1:0] fast_map_q;
   logic [NUM_XPORTS-1:0] enable_map_q;
@@ -45,7 +51,7 @@ module tg_formal_arb_top
 
   tg_arbiter u_arbiter (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_pin_rst_n),
       .egress_fast_map(fast_map_q),
       .egress_enable_map(enable_map_q),
       .egress_idle_map(any_idle_map),

@@ -84,6 +84,12 @@ module tg_formal_top
 
   assign rst_n = (reset_count_q == 2'd2);
 
+  // The units' reset pins rise a cycle ahead of rst_n, so that their own
+  // reset stages release them in the cycle that rst_n rises, as in the switch
+  logic unit_pin_rst_n;
+
+  assign unit_pin_rst_n = (reset_count_q != 2'd0);
+
   // Settings
   tg_port_cfg_t port_cfg[NUM_XPORTS];
   tg_port_ctl_t port_ctl;
@@ -341,7 +347,7 @@ module tg_formal_top
           .PORT(port)
       ) u_ibm (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(unit_pin_rst_n),
           .ctl(port_ctl),
           .cfg(port_cfg[port]),
           .global_cfg(global_cfg),
@@ -414,7 +420,7 @@ module tg_formal_top
 
   tg_arbiter u_arbiter (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_pin_rst_n),
       .egress_fast_map(egress_fast_map),
       .egress_enable_map(egress_enable_map),
       .egress_idle_map(egress_idle_map),
@@ -441,7 +447,7 @@ module tg_formal_top
 
   tg_xbar u_xbar (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_pin_rst_n),
       .ibm_xbar_beat(ibm_xbar_beat),
       .arb_xbar_conn(arb_xbar_conn),
       .xbar_egress_beat(xbar_egress_beat)

@@ -15,6 +15,13 @@ module tb_ctrl;
 
   logic clk;
   logic rst_n;
+  // The unit leaves reset through its own reset stage, a cycle after rst_n
+  logic unit_rst_n;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
 
   logic [REG_ADDR_W-1:0] awaddr;
   logic awvalid;
@@ -389,7 +396,7 @@ module tb_ctrl;
   // Event driver: sampled at each edge, so the model counts what the DUT sees
   longint unsigned model_delay1[NUM_XPORTS][NUM_COUNTERS];
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       apply_events();
     end else begin
       for (int port = 0; port < NUM_XPORTS; port++) begin
@@ -488,7 +495,7 @@ module tb_ctrl;
   tg_tbl_cmd_t seen_cmd;
   int unsigned cmd_pulses;
   always @(posedge clk) begin
-    if (rst_n && ctrl_lookup_cmd.valid) begin
+    if (unit_rst_n && ctrl_lookup_cmd.valid) begin
       seen_cmd   <= ctrl_lookup_cmd;
       cmd_pulses <= cmd_pulses + 1;
     end
@@ -630,11 +637,11 @@ module tb_ctrl;
   int unsigned adjust_pulses;
   tg_tb_ctl_t  seen_tb_ctl;
   always @(posedge clk) begin
-    if (rst_n && tb_ctl.step) begin
+    if (unit_rst_n && tb_ctl.step) begin
       step_pulses <= step_pulses + 1;
       seen_tb_ctl <= tb_ctl;
     end
-    if (rst_n && tb_ctl.adjust) begin
+    if (unit_rst_n && tb_ctl.adjust) begin
       adjust_pulses <= adjust_pulses + 1;
       seen_tb_ctl   <= tb_ctl;
     end
@@ -651,7 +658,7 @@ module tb_ctrl;
   logic [7:0] incr_ns_seen;
   logic pps_en_seen;
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       if (awvalid && awready) aw_done_cycle <= cycle_count;
       if (wvalid && wready) w_done_cycle <= cycle_count;
       if (tb_ctl.step) step_cycle <= cycle_count;
@@ -704,6 +711,7 @@ module tb_ctrl;
     // Leave reset at an edge with every request already present
     @(negedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
     #1;
     check(awready && wready && arready, "requests not taken in the first cycle after reset");
     next_cycle();
@@ -740,6 +748,7 @@ module tb_ctrl;
     repeat (3) next_cycle();
     @(negedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
     next_cycle();
   endtask
 
@@ -1242,6 +1251,7 @@ module tb_ctrl;
     rready  = 1'b1;
     @(negedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
     #1;
     check(arready, "read not taken in the first cycle after a mid-traffic reset");
     next_cycle();

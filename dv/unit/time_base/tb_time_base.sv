@@ -293,6 +293,8 @@ module tb_time_base;
     tb_ctl = ctl_idle;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    // The unit's own reset stage releases it a cycle after rst_n
+    @(negedge clk);
     cycle = 0;
     model_sec = 0;
     model_ns = 0;
@@ -353,6 +355,7 @@ module tb_time_base;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
 
     // A step in the first cycle after reset, then the reset increment
     request_step(64'd3, 64'd999_999_000);
