@@ -22,5 +22,6 @@ rtl/chk/tg_xbar_chk.sv
 rtl/chk/tg_page_life_chk.sv
 rtl/chk/tg_egress_owner.sv
 rtl/chk/tg_transfer_chk.sv
+rtl/chk/tg_reset_chk.sv
 rtl/chk/tg_underrun_chk.sv
 rtl/chk/tg_launch_chk.sv
