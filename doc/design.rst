@@ -80,7 +80,8 @@ late decision adds, are served from there.
 Shared types and constants are in the package ``tg_pkg`` (``rtl/tg_pkg.sv``).
 RAMs and synchronizers are only used through the wrappers in ``rtl/common``,
 and the concurrent assertions sit in checker modules in ``rtl/chk``, bound to
-the units.
+the units. The reset synchronizer is built from two ``tg_reset_stage``
+registers, the first at the top and the second inside each unit.
 
 Arrays over 4,096 bits sit behind a RAM wrapper, which maps them to the RAM
 macros of the PDK in synthesis. The time base and the statistics keep the two
@@ -1798,7 +1799,13 @@ Reset
 -----
 
 There is one reset input, asynchronous and active low, released through the
-block's reset synchronizer. RAM contents are not reset. After reset an init
+block's reset synchronizer. The synchronizer's first register is at the top of
+``tg_switch`` and its second is in each unit, which then drives the unit's own
+reset tree, so that tree starts at a register inside the unit's layout and is
+timed there. The cost is that the first register's settling time is shortened
+by the wire from the top to the units. Registers at the top have a second
+stage of their own, and every second stage releases in the same cycle
+(``tg_reset_chk``). RAM contents are not reset. After reset an init
 engine clears the table copies, writes the default VLAN and builds the free
 lists. Until it finishes, receive ports drop frames, the CPU stream input holds
 ``tready`` low and table commands report busy, while registers work from the
@@ -2237,7 +2244,9 @@ buffered model, which run to 58. That is still exact, because its one frame
 never puts more than 11 words in an egress FIFO, and the underrun tasks assert
 it (``underrun_rows_kept``).
 
-Reset takes the first two cycles and the free-list sweep eight more. A copy on
+Reset takes the first two cycles and the free-list sweep eight more. The
+harness raises the units' reset pins after the first cycle, so their own reset
+stages release them in cycle 2 together with the harness. A copy on
 the fast path reaches its egress FIFO about ten cycles after its header, and a
 stored one, which waits for admission after the sweep, its final decision, the
 arbiter's three stages and the read, some 24 cycles after reset. The reach

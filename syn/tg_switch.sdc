@@ -7,10 +7,11 @@ set output_delay_max 620
 set output_delay_min 50
 
 # Inside the switch every unit's rst_n comes straight from the reset
-# synchronizer's output flop, so it gets a flop's budget rather than that of
-# a data pin. With the data budget, hold repair for the removal check at the
-# fast corner put so many buffers on the reset tree that recovery failed at
-# the slow corner. At the top the input only clears the synchronizer.
+# synchronizer's first flop and only clears the unit's own second stage, so it
+# gets a flop's budget rather than that of a data pin. With the data budget,
+# hold repair for the removal check at the fast corner put so many buffers on
+# the reset tree that recovery failed at the slow corner. At the top the input
+# only clears the synchronizer's first flop.
 set reset_delay_max 310
 set reset_delay_min 50
 
