@@ -40,10 +40,16 @@ module tg_reset_chk
 
   assign unit_rst_map = {egress_rst_n, ibm_rst_n, rx_rst_n, shared_rst_n};
 
-  // No disable here, because the check must hold in reset and at its release
+  // No disable here, because the check must hold in reset and at its release.
+  // Each attempt checks one edge later, which skips the first edge of a run:
+  // a simulation started from random state with rst_n already low clears the
+  // stages only at that edge, since their clear waits for a falling edge.
   a_units_release_together :
-  assert property (@(posedge clk) unit_rst_map == {UNITS{core_rst_n}})
-  else $error("unit resets %b differ from core_rst_n %b", unit_rst_map, core_rst_n);
+  assert property (@(posedge clk) ##1 unit_rst_map == {UNITS{core_rst_n}})
+  else
+    $error(
+        "unit resets %b differ from core_rst_n %b", $sampled(unit_rst_map), $sampled(core_rst_n)
+    );
 
 endmodule
 
