@@ -12,6 +12,8 @@ module tb_egress;
 
   logic clk;
   logic rst_n;
+  // The unit leaves reset through its own reset stage, a cycle after rst_n
+  logic unit_rst_n;
   int cycle;
   int unsigned seed;
   int passed;
@@ -724,8 +726,13 @@ module tb_egress;
     frames_checked++;
   endtask
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       if (tx_stat_evt.valid) stat_queue.push_back(tx_stat_evt);
       while (stat_due.size() != 0 && stat_queue.size() != 0) begin
         tg_tx_evt_t got;
@@ -877,7 +884,7 @@ module tb_egress;
       cycle <= cycle + 1;
     end
     // A port that goes off drops the stamps in flight
-    if (!rst_n || u_dut.port_off) stamp_queue = {};
+    if (!unit_rst_n || u_dut.port_off) stamp_queue = {};
   end
 
   task automatic drain();
@@ -999,6 +1006,7 @@ module tb_egress;
     ctl.enable <= 1'b1;
     ctl.soft_reset <= 1'b0;
     rst_n <= 1'b1;
+    if (kind == 2) @(posedge clk);
     in_frame = 1'b0;
     have_term = 1'b0;
     model_deficit = 0;
