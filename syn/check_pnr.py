@@ -115,7 +115,37 @@ def main():
         if unrouted or total == 0:
             failures.append(f"{unrouted} of {total} nets unrouted")
 
-    for body in (cells, timing, drc, nets):
+    def segments():
+        for path in sorted(args.reports.glob("6_signoff_segment_*.rpt")):
+            name = path.stem.removeprefix("6_signoff_segment_")
+            ends = []
+            for line in path.read_text().splitlines():
+                match = ENDPOINT.match(line.rstrip())
+                if match:
+                    ends.append(match)
+                elif not FRAME.match(line.rstrip()):
+                    raise ReportError(f"{path}: unparsed line: {line!r}")
+            if not ends:
+                raise ReportError(f"{path} has no constrained path")
+            worst = min(ends, key=lambda match: float(match.group(5)))
+            lines.append(f"segment {name} at WC: {worst.group(1)} required {worst.group(3)} "
+                         f"arrival {worst.group(4)} slack {worst.group(5)} ps")
+
+    def outputs():
+        path = args.reports / "6_signoff_outputs.rpt"
+        if not path.is_file():
+            raise ReportError(f"{path} missing")
+        text = path.read_text()
+        if text.strip() == "every output ends a segment":
+            lines.append("every output ends a segment")
+            return
+        arrivals = [float(match.group(4)) for match in map(ENDPOINT.match, text.splitlines())
+                    if match]
+        if not arrivals:
+            raise ReportError(f"{path} has no output path")
+        lines.append(f"latest arrival at any other output, WC: {max(arrivals):.1f} ps")
+
+    for body in (cells, timing, drc, nets, segments, outputs):
         section(body)
 
     print("\n".join(lines))

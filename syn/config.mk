@@ -61,6 +61,11 @@ ifeq ($(DESIGN_NAME),tg_lookup_copy)
 export HOLD_SLACK_MARGIN = 20
 endif
 
+# The learn queue needs more hold buffers than the repair gives by default
+ifeq ($(DESIGN_NAME),tg_learn_queue)
+export POST_CTS_TCL = $(SYN_DIR)hold_repair.tcl
+endif
+
 # Units whose RAMs are all register files place them by hand, in columns with
 # the pins facing in, which needs a larger die. The control unit's counter RAM
 # is three register files too, and where the macro placer put them the router
