@@ -23,18 +23,23 @@ class ReportError(Exception):
     pass
 
 
-def endpoint_slacks(path):
+def endpoints(path):
+    """Endpoint lines of a report_checks -format end report, as matches of ENDPOINT."""
     if not path.is_file():
         raise ReportError(f"{path} missing")
-    slacks = []
+    ends = []
     for line in path.read_text().splitlines():
         line = line.rstrip()
         match = ENDPOINT.match(line)
         if match:
-            slacks.append(float(match.group(5)))
+            ends.append(match)
         elif not FRAME.match(line):
             raise ReportError(f"{path}: unparsed line: {line!r}")
-    return slacks
+    return ends
+
+
+def endpoint_slacks(path):
+    return [float(match.group(5)) for match in endpoints(path)]
 
 
 def corner_figures(reports, corner, delay):
@@ -118,13 +123,7 @@ def main():
     def segments():
         for path in sorted(args.reports.glob("6_signoff_segment_*.rpt")):
             name = path.stem.removeprefix("6_signoff_segment_")
-            ends = []
-            for line in path.read_text().splitlines():
-                match = ENDPOINT.match(line.rstrip())
-                if match:
-                    ends.append(match)
-                elif not FRAME.match(line.rstrip()):
-                    raise ReportError(f"{path}: unparsed line: {line!r}")
+            ends = endpoints(path)
             if not ends:
                 raise ReportError(f"{path} has no constrained path")
             worst = min(ends, key=lambda match: float(match.group(5)))
@@ -133,14 +132,10 @@ def main():
 
     def outputs():
         path = args.reports / "6_signoff_outputs.rpt"
-        if not path.is_file():
-            raise ReportError(f"{path} missing")
-        text = path.read_text()
-        if text.strip() == "every output ends a segment":
+        if path.is_file() and path.read_text().strip() == "every output ends a segment":
             lines.append("every output ends a segment")
             return
-        arrivals = [float(match.group(4)) for match in map(ENDPOINT.match, text.splitlines())
-                    if match]
+        arrivals = [float(match.group(4)) for match in endpoints(path)]
         if not arrivals:
             raise ReportError(f"{path} has no output path")
         lines.append(f"latest arrival at any other output, WC: {max(arrivals):.1f} ps")
