@@ -220,19 +220,23 @@ def build(seed, ports=4):
                         reg.TBL_UNTAG_LO: OTHER_UNTAG, reg.TBL_UNTAG_HI: 0})
     sequence.command("control VLAN write", reg.TBL_OP_VLAN_WRITE, reg.TBL_VLAN, reg.TBL_OK)
 
+    # Unicast lookups of keys, each with the entry's port or None where it must miss
+    def look_up(when, keys):
+        for label, value, status, port in keys:
+            lead(reg.TBL_NOT_FOUND if status == reg.TBL_OK else reg.TBL_OK)
+            sequence.arguments(mac_arguments(value))
+            kept = (reg.TBL_VID, reg.TBL_KEY_LO, reg.TBL_KEY_HI, reg.TBL_MAP_LO, reg.TBL_MAP_HI,
+                    reg.TBL_UNTAG_LO, reg.TBL_UNTAG_HI)
+            entry = {reg.TBL_PORT: port} if port is not None else None
+            if port is None:
+                kept = ARGUMENTS
+            sequence.command(f"{when}, lookup of the {label}", reg.TBL_OP_LOOKUP,
+                             reg.TBL_UC, status, kept=kept, entry=entry)
+
     # Keys the probes must not have added or removed
-    for label, value, status, port in (("absent key", absent_mac, reg.TBL_NOT_FOUND, None),
-                                       ("static key", static_mac, reg.TBL_OK, STATIC_PORT),
-                                       ("dynamic key", dynamic_mac, reg.TBL_OK, DYNAMIC_PORT)):
-        lead(reg.TBL_NOT_FOUND if status == reg.TBL_OK else reg.TBL_OK)
-        sequence.arguments(mac_arguments(value))
-        kept = (reg.TBL_VID, reg.TBL_KEY_LO, reg.TBL_KEY_HI, reg.TBL_MAP_LO, reg.TBL_MAP_HI,
-                reg.TBL_UNTAG_LO, reg.TBL_UNTAG_HI)
-        entry = {reg.TBL_PORT: port} if port is not None else None
-        if port is None:
-            kept = ARGUMENTS
-        sequence.command(f"after the probes, lookup of the {label}", reg.TBL_OP_LOOKUP,
-                         reg.TBL_UC, status, kept=kept, entry=entry)
+    look_up("after the probes", (("absent key", absent_mac, reg.TBL_NOT_FOUND, None),
+                                 ("static key", static_mac, reg.TBL_OK, STATIC_PORT),
+                                 ("dynamic key", dynamic_mac, reg.TBL_OK, DYNAMIC_PORT)))
     lead(reg.TBL_OK)
     sequence.arguments({reg.TBL_VID: VID, reg.TBL_KEY_LO: ABSENT_GROUP, reg.TBL_KEY_HI: 0})
     sequence.command("after the probes, lookup of the absent group", reg.TBL_OP_LOOKUP,
@@ -284,17 +288,8 @@ def build(seed, ports=4):
     lead(reg.TBL_OK, cycle + TRAFFIC_SETTLE)
     sequence.arguments({})
     sequence.command("control unicast flush", reg.TBL_OP_FLUSH_DYNAMIC, reg.TBL_UC, reg.TBL_OK)
-    for label, value, status, port in (("dynamic key", dynamic_mac, reg.TBL_NOT_FOUND, None),
-                                       ("static key", static_mac, reg.TBL_OK, STATIC_PORT)):
-        lead(reg.TBL_NOT_FOUND if status == reg.TBL_OK else reg.TBL_OK)
-        sequence.arguments(mac_arguments(value))
-        kept = (reg.TBL_VID, reg.TBL_KEY_LO, reg.TBL_KEY_HI, reg.TBL_MAP_LO, reg.TBL_MAP_HI,
-                reg.TBL_UNTAG_LO, reg.TBL_UNTAG_HI)
-        entry = {reg.TBL_PORT: port} if port is not None else None
-        if port is None:
-            kept = ARGUMENTS
-        sequence.command(f"after the unicast flush, lookup of the {label}", reg.TBL_OP_LOOKUP,
-                         reg.TBL_UC, status, kept=kept, entry=entry)
+    look_up("after the unicast flush", (("dynamic key", dynamic_mac, reg.TBL_NOT_FOUND, None),
+                                        ("static key", static_mac, reg.TBL_OK, STATIC_PORT)))
 
     stimulus.notes["case_reads"] = sequence.reads
     stimulus.notes["case_polls"] = sequence.polls
