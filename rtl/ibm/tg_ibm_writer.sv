@@ -308,6 +308,8 @@ module tg_ibm_writer
   logic enqueue_fire;
   logic stop_in_frame;
   logic frame_cut;
+  logic enqueue_late;
+  logic enqueue_cut;
   logic stop_wait;
   logic stop_bad;
   logic [NUM_XPORTS-1:0] live_map;
@@ -340,7 +342,15 @@ module tg_ibm_writer
   assign stop_in_frame = in_reset && current_active_q && !current_eop_seen_q;
   assign frame_cut = current_stopped_q || stop_in_frame;
   assign stop_wait = frame_cut && !current_eop_seen_q && !current_fast_asked_q;
-  assign stop_bad = frame_cut && (current_end_bad_q || !current_eop_seen_q);
+
+  // A final result that asked for the fast path is enqueued a cycle late, once
+  // the grant is known. We judge that enqueue by the stop state of its decision
+  // cycle, which current_stopped_q still holds because a fast ask needs the
+  // port running, so copies decided before a stop are queued and then counted
+  // as disabled drops at the heads.
+  assign enqueue_late = current_fast_pending_q && current_final_known_q;
+  assign enqueue_cut = current_stopped_q || (stop_in_frame && !enqueue_late);
+  assign stop_bad = enqueue_cut && (current_end_bad_q || !current_eop_seen_q);
   assign queued_map = stop_bad ? '0 : (live_map & ~launched_map);
   assign cpu_copy = queued_map[CPU_PORT];
   assign rest_map = queued_map & ~CPU_BIT;
@@ -375,8 +385,9 @@ module tg_ibm_writer
   assign bypass_decide = enqueue_fire;
   assign bypass_stomp = launched_map & ~live_map;
 
-  // A frame cut by its port's stop counts as a code error alone
-  assign drop_vlan = enqueue_fire && final_fwd.drop && !frame_cut;
+  // A frame cut by its port's stop counts as a code error alone. One that
+  // ended good before the stop keeps the drops of its decision.
+  assign drop_vlan = enqueue_fire && final_fwd.drop && !stop_bad;
   assign drop_admission = enqueue_fire && !current_admitted_q && (queued_map != '0);
   assign drop_cpu_limit = enqueue_fire && current_admitted_q && cpu_copy && cpu_over;
 
