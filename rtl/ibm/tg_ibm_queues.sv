@@ -369,12 +369,14 @@ module tg_ibm_queues
   end
   assign drop_frame = queue_head_q[drop_queue];
 
-  // A bad multicast head goes whole, otherwise one copy at a time
+  // A bad multicast head goes whole, otherwise one copy at a time. A flushed
+  // head that is also bad goes a copy at a time, because a frame queued before
+  // its port stopped and then cut by the stop counts each copy as disabled.
   assign drop_pick_source = head_flush[MC_QUEUE] ? mc_head_residual :
       (mc_head_residual & (~egress_enable_map | stale_mc_map));
   always_comb begin
     drop_bits = '0;
-    if (head_bad[MC_QUEUE]) begin
+    if (head_bad[MC_QUEUE] && !head_flush[MC_QUEUE]) begin
       drop_bits = mc_head_residual;
     end else begin
       for (int port = NUM_XPORTS - 1; port >= 0; port--) begin
@@ -386,7 +388,7 @@ module tg_ibm_queues
   end
   assign drop_residual_next = mc_head_residual & ~drop_bits;
   assign drop_pop = drop_any && ((drop_queue != QUEUE_W'(MC_QUEUE)) || (drop_residual_next == '0));
-  assign drop_disabled = drop_any && !head_bad[drop_queue];
+  assign drop_disabled = drop_any && (head_flush[drop_queue] || !head_bad[drop_queue]);
 
   // Queue links
   logic [NUM_QUEUES-1:0] queue_pop;
