@@ -60,7 +60,14 @@ module tg_ibm_chk
     input logic [STREAM_W-1:0] out_stream,
     input logic out_eop,
     input logic release_valid,
-    input logic [STREAM_W-1:0] release_stream
+    input logic [STREAM_W-1:0] release_stream,
+
+    // Enqueue behind a fast ask
+    input logic ask_cut,
+    input logic late_enqueue_fire,
+    input logic [NUM_XPORTS-1:0] late_queued_map,
+    input logic [NUM_XPORTS-1:0] late_live_map,
+    input logic [NUM_XPORTS-1:0] late_launched_map
 );
 
   // A copy to a stalled CPU can wait while hundreds of frames arrive, so the
@@ -97,6 +104,24 @@ module tg_ibm_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !(rx_beat_valid && rx_beat_hdr) || (finals_owed_now == '0) ||
       ((finals_owed_now == 2'd1) && end_bad_q));
+
+  // Enqueue behind a fast ask. A final result that asks for the fast path in
+  // a cycle its frame is not cut by a stop must queue, in the next cycle,
+  // every copy of its map that the grant did not launch, whatever stop comes
+  // in between.
+  logic late_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_due_q <= 1'b0;
+    end else begin
+      late_due_q <= fast_req_valid && fwd_final && !ask_cut;
+    end
+  end
+  a_late_enqueue_keeps_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !late_due_q ||
+      (late_enqueue_fire && (late_queued_map == (late_live_map & ~late_launched_map))));
 
   // Order per egress and class
   // Frames are numbered at their header, and every copy that starts must be
@@ -420,5 +445,10 @@ bind tg_ibm tg_ibm_chk u_ibm_chk (
     .out_stream(ibm_xbar_beat.stream),
     .out_eop(ibm_xbar_beat.beat.eop),
     .release_valid(ibm_arb_release.valid),
-    .release_stream(ibm_arb_release.stream)
+    .release_stream(ibm_arb_release.stream),
+    .ask_cut(u_writer.frame_cut),
+    .late_enqueue_fire(u_writer.enqueue_fire),
+    .late_queued_map(u_writer.queued_map),
+    .late_live_map(u_writer.live_map),
+    .late_launched_map(u_writer.launched_map)
 );
