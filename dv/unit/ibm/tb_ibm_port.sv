@@ -159,6 +159,11 @@ module tb_ibm_port #(
   // Port reset and egress disables
   int reset_until;
   bit in_reset;
+  // Stops timed against a frame: from this many cycles after its first
+  // result, or from the cycle of its good end beat
+  int stop_after_first;
+  bit stop_at_end;
+  int stop_length;
   int stream_grant_cycle[STREAMS];
   int disable_until[NUM_XPORTS];
   int disable_last_end[NUM_XPORTS];
@@ -625,18 +630,15 @@ module tb_ibm_port #(
       end
     end
 
-    // Port reset and egress enables
-    // Frames decided before the port reset lose every copy not yet granted
-    if (cycle < reset_until && !in_reset) begin
-      foreach (frames[index]) begin
-        if (frames[index].final_cycle >= 0 && frames[index].final_cycle < cycle &&
-            frames[index].flush_cycle < 0) begin
-          frames[index].flush_cycle = cycle;
-        end
-      end
+    // Stop timed against the first result of the frame still arriving
+    if (stop_after_first >= 0 && tx_frame != null && tx_frame == decision_frame &&
+        fwd_first_cycle >= 0 && cycle == fwd_first_cycle + stop_after_first && !in_reset) begin
+      reset_until = cycle + stop_length;
+      mark_reset_hit();
     end
-    in_reset = cycle < reset_until;
-    ctl.soft_reset = in_reset;
+
+    // Port reset and egress enables
+    update_reset();
     for (int port = 0; port < NUM_XPORTS; port++) begin
       egress_enable_map[port] = !(disable_until[port] > cycle);
       egress_room_map[port]   = chance(percent_room);
@@ -653,6 +655,10 @@ module tb_ibm_port #(
       if (fwd.valid && fwd.final_decision) begin
         final_pending = 1'b0;
         decision_frame.final_cycle = cycle;
+        // Copies queued during a stop are flushed from the start
+        if (in_reset && decision_frame.flush_cycle < 0) begin
+          decision_frame.flush_cycle = cycle;
+        end
         model_decide(decision_frame);
       end
     end
@@ -685,6 +691,13 @@ module tb_ibm_port #(
         beat.err = beat.eop && tx_frame.bad;
         beat.data = {rnd(), rnd(), rnd(), rnd()};
         send_beat(beat);
+        // A good end beat in the first cycle of a stop has left the pins
+        // before it, so the frame counts as received before the stop
+        if (beat.eop && stop_at_end && !in_reset) begin
+          reset_until = cycle + stop_length;
+          mark_reset_hit();
+          update_reset();
+        end
         if (beat.eop) begin
           end_frame();
         end
@@ -697,6 +710,28 @@ module tb_ibm_port #(
       start_frame();
     end
   endtask
+
+  // Frames decided before the port reset lose every copy not yet granted
+  function automatic void update_reset();
+    if (cycle < reset_until && !in_reset) begin
+      foreach (frames[index]) begin
+        if (frames[index].final_cycle >= 0 && frames[index].final_cycle < cycle &&
+            frames[index].flush_cycle < 0) begin
+          frames[index].flush_cycle = cycle;
+        end
+      end
+    end
+    in_reset = cycle < reset_until;
+    ctl.soft_reset = in_reset;
+  endfunction
+
+  function automatic void mark_reset_hit();
+    foreach (frames[index]) begin
+      if (frames[index].beats.size() != 0) begin
+        frames[index].reset_hit = 1'b1;
+      end
+    end
+  endfunction
 
   task automatic send_beat(input tg_beat_t beat);
     rx_beat_valid = 1'b1;
@@ -1045,6 +1080,9 @@ module tb_ibm_port #(
     cpu_queue_pages = 0;
     check_drain = 1'b0;
     percent_empty_end = 0;
+    stop_after_first = -1;
+    stop_at_end = 1'b0;
+    stop_length = 40;
     global_cfg.cpu_page_limit = 7'd127;
     for (int port = 0; port < NUM_XPORTS; port++) begin
       egress_fast_map[port] = (port != CPU_PORT) && chance(50);
@@ -1351,6 +1389,113 @@ module tb_ibm_port #(
           ));
   endtask
 
+  task automatic wait_sent();
+    while (tx_queue.size() != 0 || tx_frame != null || final_pending) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // A multicast frame whose first result is final takes the fast path to an
+  // idle egress, and a stop is in force from the next cycle, while the frame
+  // still arrives. The decision came before the stop, so its copies to a held
+  // egress and to the CPU are queued, then dropped at their heads, and each
+  // counts one disabled drop. Unicast copies queued ahead of them hold the
+  // heads until the frame has ended bad.
+  task automatic phase_stop_after_fast(input int count, input int ahead);
+    localparam int IDLE = 3;
+    localparam int HELD = 5;
+    localparam int HELD_AHEAD = 6;
+    localparam logic [NUM_XPORTS-1:0] HELD_MAP = (NUM_XPORTS'(1) << HELD) |
+        (NUM_XPORTS'(1) << HELD_AHEAD) | CPU_BIT;
+    tb_ibm_frame frame;
+    tb_ibm_frame stopped[$];
+    int wanted;
+    setup_phase($sformatf("stop_after_fast_%0d_ahead", ahead), 1'b1, 1'b1, 600);
+    begin_counts();
+    pace_line_rate = 1'b1;
+    percent_fast_keep = 100;
+    percent_room = 100;
+    egress_fast_map[IDLE] = 1'b1;
+    paused_map = HELD_MAP;
+    wanted = 0;
+    for (int index = 0; index < count; index++) begin
+      for (int extra = 0; extra < ahead; extra++) begin
+        void'(new_frame(64, NUM_XPORTS'(1) << HELD_AHEAD, 1'b0, 1'b0, 1'b0));
+        tx_queue.push_back(frames[frames.size()-1]);
+      end
+      wait_sent();
+      wait_cycles(20);
+      frame = new_frame(500, (NUM_XPORTS'(1) << IDLE) | (NUM_XPORTS'(1) << HELD) | CPU_BIT, 1'b1,
+                        1'b0, 1'b0);
+      stop_after_first = 1;
+      tx_queue.push_back(frame);
+      wait_sent();
+      while (cycle < reset_until + 5) begin
+        @(posedge clk);
+      end
+      stop_after_first = -1;
+      check(frame.launched == (NUM_XPORTS'(1) << IDLE) && frame.reset_hit &&
+              frame.beats[frame.beats.size()-1].err, $sformatf(
+            "frame %0d launched %h, stopped %0d: the case did not arise", frame.id,
+            frame.launched, frame.reset_hit));
+      // Every copy the decision queued, and every copy queued ahead
+      wanted += ahead + $countones(frame.queued_map());
+      stopped.push_back(frame);
+      drain(20);
+    end
+    paused_map = '0;
+    end_phase();
+    check(count_drop_disabled - base_disabled == wanted, $sformatf(
+          "%0d disabled drops for %0d copies queued before the stop",
+          count_drop_disabled - base_disabled, wanted));
+    for (int index = checked_frames; index < frames.size(); index++) begin
+      check((frames[index].delivered & HELD_MAP) == '0, $sformatf(
+            "frame %0d queued before the stop was sent to %h", index,
+            frames[index].delivered & HELD_MAP));
+    end
+  endtask
+
+  // Frames whose good end beat arrives in the first cycle of a stop and whose
+  // result comes in the next. They were received before the stop, so a VLAN
+  // drop counts as usual, and a copy queued for a held egress during the stop
+  // counts one disabled drop at its head.
+  task automatic phase_stop_at_end(input int count);
+    localparam int HELD = 5;
+    tb_ibm_frame frame;
+    int wanted;
+    setup_phase("stop_at_end_25g", 1'b1, 1'b1, 1518);
+    begin_counts();
+    pace_line_rate = 1'b1;
+    late_result = 1'b1;
+    percent_room = 100;
+    paused_map[HELD] = 1'b1;
+    wanted = 0;
+    for (int index = 0; index < count; index++) begin
+      frame = new_frame(rnd_range(64, 400), NUM_XPORTS'(1) << HELD, 1'b0, 1'b0, index % 2 == 0);
+      stop_at_end = 1'b1;
+      tx_queue.push_back(frame);
+      wait_sent();
+      stop_at_end = 1'b0;
+      while (cycle < reset_until + 5) begin
+        @(posedge clk);
+      end
+      check(frame.reset_hit && !frame.beats[frame.beats.size()-1].err &&
+              frame.final_cycle > frame.eop_cycle, $sformatf(
+            "frame %0d stopped %0d, end %0d, result %0d: the case did not arise", frame.id,
+            frame.reset_hit, frame.eop_cycle, frame.final_cycle));
+      wanted += $countones(frame.queued_map());
+    end
+    paused_map = '0;
+    end_phase();
+    check(count_drop_disabled - base_disabled == wanted, $sformatf(
+          "%0d disabled drops for %0d copies queued during the stop",
+          count_drop_disabled - base_disabled, wanted));
+    for (int index = checked_frames; index < frames.size(); index++) begin
+      check(!frames[index].delivered[HELD], $sformatf(
+            "frame %0d queued during the stop was sent", index));
+    end
+  endtask
+
   // Copies read from the buffer while the bypass keeps the crossbar input busy
   // with short frames. Long frames wait for held egresses, which are released
   // once a run of 65-byte frames to an idle egress has started, so the reads
@@ -1643,6 +1788,9 @@ module tb_ibm_port #(
     egress_busy = '0;
     reset_until = 0;
     in_reset = 1'b0;
+    stop_after_first = -1;
+    stop_at_end = 1'b0;
+    stop_length = 40;
     disturb = 1'b0;
     for (int port = 0; port < NUM_XPORTS; port++) begin
       disable_until[port] = 0;
@@ -1688,6 +1836,9 @@ module tb_ibm_port #(
       phase_late_result(40);
       phase_cpu_limit(20);
       phase_stale_busy(10, 6);
+      phase_stop_after_fast(5, 0);
+      phase_stop_after_fast(5, 4);
+      phase_stop_at_end(8);
       phase_prefill_drain(1'b1, 1518, 8, 400);
       phase_prefill_drain(1'b1, 4000, 3, 500);
       phase_prefill_drain(1'b0, 1518, 8, 200);
