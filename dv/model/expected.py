@@ -26,6 +26,11 @@ RECEIVE_COMMIT = 3
 # early and final decisions on either side of the write
 FORWARD_BEFORE = 24
 FORWARD_AFTER = 4
+# A queued copy is surely still in its queue at a stop while the fast-path copy ahead of it on
+# its egress has at least this many cycles left on the wire. The next copy of an egress is
+# granted no sooner than four words before the end of the copy ahead, which a same-speed
+# fast-path copy reaches a few cycles before its last byte leaves.
+STOP_QUEUED_LEAD = 64
 
 
 class Expected:
@@ -229,6 +234,51 @@ class Expected:
         return any(window_port == port and sof < start and start + 2 <= eof
                    for window_port, start, _ in self.stopped)
 
+    def stop_outcomes(self, log):
+        """Outcome of each frame of a port that stops after its /S/. A frame decided before the
+        stop keeps the drops of its decision, and every copy that it left queued is dropped at
+        its queue head and counted once in CNT_DROP_DISABLED of the ingress, unless its read was
+        granted before the stop. A stop in the decision cycle may go either way, so every copy
+        of such a frame is optional. Each result gets "stop" (cycle, decision cycle and phase)
+        and "disabled", the least and most CNT_DROP_DISABLED that its copies may add. Copies
+        surely still queued at the stop leave the expected copies."""
+        dropped = set()
+        for ident, result in self.results.items():
+            if ident not in log.rx or result.get("ignored") or "decided" not in result:
+                continue
+            ingress, sof, _ = log.rx[ident]
+            eof = log.rx_end.get(ident, sof)
+            stops = [start for port, start, _ in self.stopped if port == ingress and start > sof]
+            if not stops:
+                continue
+            stop = min(stops)
+            decided = result["decided"]
+            # A 10G lookup may wait a cycle for the other port of its pair
+            latest = decided + (1 if result["speed"] == tb.SPEED_10G else 0)
+            phase = "before" if stop < decided else "at" if stop <= latest else "after"
+            result["stop"] = {"cycle": stop, "decided": decided, "phase": phase,
+                              "cut": stop <= eof}
+            queued = result.get("queued", {})
+            if phase == "before":
+                if stop <= eof:
+                    result["disabled"] = (0, 0)
+                continue
+            if phase == "at":
+                if stop <= eof:
+                    result["disabled"] = (0, len(queued))
+                    for copy in result["copies"]:
+                        copy.must = False
+                        copy.fixed_cycle = None
+                continue
+            sure = {egress for egress, behind in queued.items()
+                    if behind is not None and behind >= stop + STOP_QUEUED_LEAD}
+            result["disabled"] = (len(sure), len(queued))
+            for copy in result["copies"]:
+                if copy.egress in sure:
+                    dropped.add(id(copy))
+            result["copies"] = [copy for copy in result["copies"] if id(copy) not in dropped]
+        self.copies = [copy for copy in self.copies if id(copy) not in dropped]
+
     def soft_reset_windows(self, log):
         """(port, start, end) where a port was disabled or in soft reset."""
         windows = []
@@ -351,6 +401,8 @@ class Expected:
                 self.inject(log, *payload)
         self.complete_commands(10**15, 0)
         self.copies.sort(key=lambda copy: copy.sof_cycle)
+        if self.stop_rule:
+            self.stop_outcomes(log)
         self.frame_ends = log.rx_end
         self.hold_raised()
         self.unfix_contended()

@@ -207,6 +207,9 @@ class Switch:
         # First decision cycle that finds the egress idle when its last copy took the fast
         # path and so left on a known cycle, None otherwise
         self.egress_idle_from = {port: None for port in ports}
+        # Last cycle on the wire of the latest fast-path copy to each egress, which the model
+        # knows exactly, unlike the end of a copy read from the buffer
+        self.fast_until = {port: -10**9 for port in ports}
         self.queued_until = {}
         # Pages held by each ingress's frames, as a heap on the cycle that frees them, and
         # their sum
@@ -566,8 +569,13 @@ class Switch:
         decision = self.forward(ingress, frame)
         error, body, orig_fcs = self.verdict(ingress, frame, record["code_error"])
         parsed = eth.Parsed(frame)
+        decided = tb.strobe_after(sof, tb.DECISION_VALID[settings.speed], settings.speed,
+                                  self.rx_phase.get(ingress, 0)) + tb.DECISION_DELAY
+        # Copies left to the buffer at the decision, by egress, with the end of the fast-path
+        # copy that each still waits behind
         result = {"decision": decision, "error": error, "copies": [], "cpu": None,
-                  "decision_stomps": 0, "speed_holds": 0}
+                  "decision_stomps": 0, "speed_holds": 0, "decided": decided,
+                  "speed": settings.speed, "queued": {}}
         if settings.speed == tb.SPEED_25G and self.rx_last_speed[ingress] == tb.SPEED_10G:
             self.rx_rise[ingress] = sof
         self.rx_last_speed[ingress] = settings.speed
@@ -610,8 +618,6 @@ class Switch:
         if in_speed == tb.SPEED_10G:
             early_map = self.early_map(ingress, frame, decision)
         ptp_ok = eth.ptp_correctable(frame)
-        decided = tb.strobe_after(sof, tb.DECISION_VALID[in_speed], in_speed,
-                                  self.rx_phase.get(ingress, 0)) + tb.DECISION_DELAY
         verdict_early = False
         if self.verdict_before_decision and error is not None:
             end = eof
@@ -682,6 +688,8 @@ class Switch:
                     start = max(start, self.multicast_head[ingress])
                     self.multicast_head[ingress] = start
                 self.queued_until[queue_key] = start
+            if in_final and not fast:
+                result["queued"][egress] = self.fast_until[egress]
             copy.bad = error is not None
             if error:
                 copy.stomp = True
@@ -718,6 +726,7 @@ class Switch:
             elif fast:
                 self.egress_idle_from[egress] = self.idle_after(egress, copy.fixed_cycle, edited,
                                                                 copy.untagged, out)
+                self.fast_until[egress] = start + duration
             copy.model_end = start + duration
             last_departure = max(last_departure, start + duration)
             self.egress_last_request[egress] = sof
@@ -726,6 +735,8 @@ class Switch:
         heapq.heappush(self.held[ingress], (last_departure + 16, pages(len(frame))))
         self.held_pages[ingress] += pages(len(frame))
 
+        if (decision["map"] >> self.cpu) & 1:
+            result["queued"][self.cpu] = None
         if (decision["map"] >> self.cpu) & 1 and not error:
             result["cpu"] = CpuCopy(frame_id=record["id"], ingress=ingress,
                                     reason=decision["reason"], vid=decision["vid"],
