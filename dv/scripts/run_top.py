@@ -130,6 +130,8 @@ CASES += ("tbl_cmd_wrong_table",)
 CASES += ("runt_close_follow",)
 # The block reset's release, cycle by cycle at every interface, after resets in mid-traffic
 CASES += ("reset_release_cycle",)
+# Broadcasts of a cut-through port stopped from their decision cycle to three cycles after it
+CASES += ("stop_after_fast_decision",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
