@@ -115,23 +115,20 @@ module tg_ibm_queues
     end
   end
 
-  // Eligibility of a frame per egress, which reads only some of its fields
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [NUM_XPORTS-1:0] eligible_map(
-      input tg_ibm_frame_state_t state, input tg_ibm_frame_meta_t meta,
-      input logic [NUM_XPORTS-1:0] fast_map, input logic [WORD_CNT_W-1:0] cut_words);
-    logic [NUM_XPORTS-1:0] cut_map;
-    if (state.complete) begin
-      return state.bad ? '0 : '1;
+  // Facts of every page that a head check reads
+  logic [PAGES-1:0] page_whole;
+  logic [PAGES-1:0] page_bad;
+  logic [PAGES-1:0] page_open;
+  logic [PAGES-1:0] page_fast;
+
+  always_comb begin
+    for (int page = 0; page < PAGES; page++) begin
+      page_whole[page] = frame_state[page].complete && !frame_state[page].bad;
+      page_bad[page]   = frame_state[page].complete && frame_state[page].bad;
+      page_open[page]  = !frame_state[page].complete && frame_meta[page].cut_ok;
+      page_fast[page]  = frame_meta[page].speed == SPEED_25G;
     end
-    cut_map = (meta.speed == SPEED_25G) ? '1 : ~fast_map;
-    cut_map[CPU_PORT] = 1'b0;
-    if (meta.cut_ok && (state.words >= cut_words)) begin
-      return cut_map;
-    end
-    return '0;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
+  end
 
   logic [NUM_XPORTS-1:0] head_eligible[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] head_bad;
@@ -139,24 +136,83 @@ module tg_ibm_queues
   logic [NUM_XPORTS-1:0] voq_valid_map;
   logic [PAGE_W-1:0] mc_head;
   logic [NUM_XPORTS-1:0] mc_head_residual;
+  logic mc_head_class;
   logic [NUM_XPORTS-1:0] mc_head_ready;
 
+  // Each head is also kept decoded, as one-hot halves of its page number, and
+  // the head checks pick the page facts with it. The chained copy, and through
+  // it the stream release to the arbiter, hangs on these checks, which a mux
+  // on the binary head and its decode make too slow for the cycle.
+  localparam int unsigned LOW_W = PAGE_W / 2;
+  localparam int unsigned LOW_PAGES = 1 << LOW_W;
+  localparam int unsigned HIGH_PAGES = 1 << (PAGE_W - LOW_W);
+
+  logic [LOW_PAGES-1:0] head_low_q[NUM_QUEUES];
+  logic [HIGH_PAGES-1:0] head_high_q[NUM_QUEUES];
+  logic [PAGES-1:0] head_select[NUM_QUEUES];
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      for (int page = 0; page < PAGES; page++) begin
+        head_select[queue][page] = head_high_q[queue][page/LOW_PAGES] &&
+            head_low_q[queue][page%LOW_PAGES];
+      end
+    end
+  end
+
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_head
-    tg_ibm_frame_state_t head_state;
-    assign head_state = frame_state[queue_head_q[queue]];
-    assign head_eligible[queue] = eligible_map(
-        head_state, frame_meta[queue_head_q[queue]], egress_fast_map, global_cfg.cut_words
-    );
-    assign head_bad[queue] = queue_valid_q[queue] && head_state.complete && head_state.bad;
-    assign head_flush[queue] = queue_valid_q[queue] && (flush || flush_mark_q[queue_head_q[queue]]);
+    logic head_whole;
+    logic head_open;
+    logic head_fast;
+    logic [WORD_CNT_W-1:0] head_words;
+    logic head_cut;
+    logic [NUM_XPORTS-1:0] cut_map;
+
+    assign head_whole = (head_select[queue] & page_whole) != '0;
+    assign head_open  = (head_select[queue] & page_open) != '0;
+    assign head_fast  = (head_select[queue] & page_fast) != '0;
+    always_comb begin
+      head_words = '0;
+      for (int page = 0; page < PAGES; page++) begin
+        if (head_select[queue][page]) begin
+          head_words = head_words | frame_state[page].words;
+        end
+      end
+    end
+    assign head_cut = head_open && (head_words >= global_cfg.cut_words);
+
+    // Egresses a frame may start to, whole or cut through
+    always_comb begin
+      cut_map = head_fast ? '1 : ~egress_fast_map;
+      cut_map[CPU_PORT] = 1'b0;
+      if (head_whole) begin
+        head_eligible[queue] = '1;
+      end else if (head_cut) begin
+        head_eligible[queue] = cut_map;
+      end else begin
+        head_eligible[queue] = '0;
+      end
+    end
+
+    assign head_bad[queue] = queue_valid_q[queue] && ((head_select[queue] & page_bad) != '0);
+    assign head_flush[queue] = queue_valid_q[queue] &&
+        (flush || ((head_select[queue] & flush_mark_q) != '0));
   end
 
   assign voq_valid_map = queue_valid_q[NUM_XPORTS-1:0];
   assign mc_head = queue_head_q[MC_QUEUE];
-  assign mc_head_residual = mc_residual_q[mc_head];
+  assign mc_head_class = (head_select[MC_QUEUE] & mc_class_q) != '0;
+  always_comb begin
+    mc_head_residual = '0;
+    for (int page = 0; page < PAGES; page++) begin
+      if (head_select[MC_QUEUE][page]) begin
+        mc_head_residual = mc_head_residual | mc_residual_q[page];
+      end
+    end
+  end
   // A unicast-class copy in the multicast queue waits for the VOQ to its egress
   assign mc_head_ready = mc_head_residual & head_eligible[MC_QUEUE] & egress_enable_map &
-      ~stale_mc_map & (mc_class_q[mc_head] ? '1 : ~voq_valid_map);
+      ~stale_mc_map & (mc_head_class ? '1 : ~voq_valid_map);
 
   // Requests
   tg_arb_req_t request_next;
@@ -167,7 +223,7 @@ module tg_ibm_queues
           egress_enable_map[port] && !stale_voq_map[port] && !head_flush[port];
     end
     request_next.mc_req = (queue_valid_q[MC_QUEUE] && !head_flush[MC_QUEUE]) ? mc_head_ready : '0;
-    request_next.mc_head_class = mc_class_q[mc_head];
+    request_next.mc_head_class = mc_head_class;
     request_next.cpu_head_words = frame_state[queue_head_q[CPU_PORT]].words;
   end
 
@@ -416,6 +472,8 @@ module tg_ibm_queues
     if (!rst_n) begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         queue_head_q[queue] <= '0;
+        head_low_q[queue]   <= LOW_PAGES'(1);
+        head_high_q[queue]  <= HIGH_PAGES'(1);
         queue_tail_q[queue] <= '0;
       end
       queue_valid_q <= '0;
@@ -429,13 +487,19 @@ module tg_ibm_queues
         if (queue_pop[queue]) begin
           if (single) begin
             queue_valid_q[queue] <= queue_push[queue];
-            queue_head_q[queue]  <= enqueue.frame;
+            queue_head_q[queue] <= enqueue.frame;
+            head_low_q[queue] <= LOW_PAGES'(1) << enqueue.frame[LOW_W-1:0];
+            head_high_q[queue] <= HIGH_PAGES'(1) << enqueue.frame[PAGE_W-1:LOW_W];
           end else begin
             queue_head_q[queue] <= head_next;
+            head_low_q[queue]   <= LOW_PAGES'(1) << head_next[LOW_W-1:0];
+            head_high_q[queue]  <= HIGH_PAGES'(1) << head_next[PAGE_W-1:LOW_W];
           end
         end else if (queue_push[queue] && !queue_valid_q[queue]) begin
           queue_valid_q[queue] <= 1'b1;
-          queue_head_q[queue]  <= enqueue.frame;
+          queue_head_q[queue] <= enqueue.frame;
+          head_low_q[queue] <= LOW_PAGES'(1) << enqueue.frame[LOW_W-1:0];
+          head_high_q[queue] <= HIGH_PAGES'(1) << enqueue.frame[PAGE_W-1:LOW_W];
         end
         if (queue_push[queue]) begin
           queue_tail_q[queue] <= enqueue.frame;
@@ -502,9 +566,9 @@ module tg_ibm_queues
         sub = mc_leave_map[port];
         if (add || sub) begin
           mc_queue_uc_count_q[port] <= mc_queue_uc_count_q[port] +
-              PAGE_CNT_W'(add && !enqueue.mc_class) - PAGE_CNT_W'(sub && !mc_class_q[mc_head]);
+              PAGE_CNT_W'(add && !enqueue.mc_class) - PAGE_CNT_W'(sub && !mc_head_class);
           mc_queue_mc_count_q[port] <= mc_queue_mc_count_q[port] +
-              PAGE_CNT_W'(add && enqueue.mc_class) - PAGE_CNT_W'(sub && mc_class_q[mc_head]);
+              PAGE_CNT_W'(add && enqueue.mc_class) - PAGE_CNT_W'(sub && mc_head_class);
         end
       end
     end
