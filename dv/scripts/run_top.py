@@ -130,6 +130,8 @@ CASES += ("tbl_cmd_wrong_table",)
 CASES += ("runt_close_follow",)
 # The block reset's release, cycle by cycle at every interface, after resets in mid-traffic
 CASES += ("reset_release_cycle",)
+# Ingress stops across the decision of each frame shape, at both speeds and in both modes
+CASES += ("stop_decision_sweep",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
