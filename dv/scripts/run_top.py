@@ -132,6 +132,8 @@ CASES += ("runt_close_follow",)
 CASES += ("reset_release_cycle",)
 # Broadcasts of a cut-through port stopped from their decision cycle to three cycles after it
 CASES += ("stop_after_fast_decision",)
+# Ingress stops across the decision of each frame shape, at both speeds and in both modes
+CASES += ("stop_decision_sweep",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
