@@ -300,19 +300,23 @@ FCS that applies. The drops of its forwarding decision (``CNT_DROP_VLAN``,
 ``CNT_DROP_ADMISSION``, ``CNT_DROP_CPU_LIMIT``) are counted at the decision,
 also for a frame that later proves bad.
 
-A copy of a frame that has ended bad before its decision cycle may be dropped
-or leave stomped.
+A frame that has ended bad before its final decision may have its copies
+dropped or sent stomped, and the drops of its decision may go uncounted.
 
 A /S/ inside a frame ends that frame with a code error and starts a new one,
 which is received, stamped and counted as a frame that starts after a gap. It
-may be decided later than `Fast path`_ gives, and so may frames that follow it
-closely. A /S/ in lane 0 inside a frame starts nothing when a control
-character other than /E/ follows in lanes 8 to 15 of its word, and of a word
-with /S/ in both lane 0 and lane 8 only the lane-8 /S/ starts a frame. In both
-cases the open frame ends at lane 0 with a code error. Any other control
-character than /T/ and /E/ inside a frame ends the frame there with a code
-error. /E/ does not end a frame and counts as one of its bytes. The receive MAC
-takes any gap that puts /S/ in lane 0 or lane 8.
+may be decided up to 4 cycles later than `Fast path`_ gives at 25G and 1 cycle
+later at 10G, as may a frame of that port whose /S/ comes in the next cycle.
+The frame it ends holds every byte received before the /S/, and its last four
+bytes are taken as its FCS, so its stomped copies are edited as any copy is
+(untagging, padding and trailer) and close with an inverted FCS. A /S/ in lane
+0 inside a frame starts nothing when a control character other than /E/ follows
+in lanes 8 to 15 of its word, and of a word with /S/ in both lane 0 and lane 8
+only the lane-8 /S/ starts a frame. In both cases the open frame ends at lane 0
+with a code error. Any other control character than /T/ and /E/ inside a frame
+ends the frame there with a code error. /E/ does not end a frame and counts as
+one of its bytes. The receive MAC takes any gap that puts /S/ in lane 0 or
+lane 8.
 
 A bad frame is never sent from the buffer after its end.
 A copy that has started when the verdict comes always leaves, whole and
@@ -717,9 +721,12 @@ needs it. While no copy of a frame is queued, its pages go back as they are
 written. A copy read from the buffer by one stream alone, with no other copy of
 its frame left, gives each page but the frame's first and last back two cycles
 after it starts to read the next page. The first and last pages, and every page
-of a frame that other copies still need, go back once the frame's last copy has
-been read. The reads are not seen at the pins, so near these edges admission
-may go either way.
+of a frame that other copies still need, go back one a cycle from three cycles
+after the frame's last read ends (or its writing, when no copy was queued),
+later while other pages go back ahead of them. The reads are not seen at the
+pins and end before the copy's /T/, so admission may go either way from the
+frame's end at the receive pins until 128 cycles after the /T/ of its last
+copy.
 
 Service bound
 ~~~~~~~~~~~~~
@@ -1922,12 +1929,13 @@ as an ingress.
   FCS. The frame counts once as ``CNT_DROP_CODE``. A frame already cut at its
   MTU counts as oversize. When the stop is in force before the frame's
   decision cycle, the frame counts in no other counter, also when its VLAN
-  leaves the port out or the port restarts before the decision. A stop in the
-  decision cycle itself may go either way, and a frame decided before the stop
-  keeps the drops of its decision. Its copies that
-  were queued before the stop, because its forwarding decision came first,
-  are dropped at the queue heads like those of the next item and each counts
-  as ``CNT_DROP_DISABLED``.
+  leaves the port out or the port restarts before the decision. At 10G the
+  decision meant in this item is the final one, in cycle ``V3 + 3`` (``V3`` as
+  in `Fast path`_). A stop in the decision cycle itself may go either way, and
+  a frame decided before the stop keeps the drops of its decision. Its copies
+  that were queued before the stop, because its forwarding decision came first,
+  are dropped at the queue heads like those of the next item and each counts as
+  ``CNT_DROP_DISABLED``.
 * Every frame it received before the stop that is still in its buffer is
   dropped, copy by copy, as it reaches the head of each queue, also after the
   port restarts. Each such copy counts as ``CNT_DROP_DISABLED`` of the port. A
