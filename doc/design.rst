@@ -1764,10 +1764,19 @@ reach the writer. A 64-byte frame at 25G can have its /T/ at the pins before
 the stop and its end beat still on the way when it is decided. So when the
 writer sees the stop before the frame's end beat, it holds the enqueue until
 that beat comes. A bad end beat (the receive MAC cut the frame) queues nothing,
-and a good one queues the copies as above, although it counts no VLAN drop
-because the writer has marked it. A frame that asked for the fast path is not
-held, because its bypass copies wait for the decision, and it queues nothing
-once the writer has seen the stop before its end beat.
+and a good one queues the copies as above and counts its VLAN drop, because
+the frame was received before the stop. A frame that asked for the fast path
+is not held, because its bypass copies wait for the decision, and it queues
+nothing once the writer has seen the stop before its end beat. The exception
+is a final result that comes in the cycle of the fast ask. Its enqueue follows
+a cycle later, once the grant shows which copies were launched, and is judged
+by the stop state of the decision cycle, which the writer's stop mark still
+holds then because a fast ask needs the port running. So the copies decided
+before the stop are queued and counted at the heads.
+
+A flushed queue head goes one copy a cycle and counts each copy in
+``CNT_DROP_DISABLED``, also when its frame has ended bad, since a frame queued
+before the stop may then be cut by it.
 
 The CPU egress has no framer to flush. Its FIFO drops a frame at the header
 beat that arrives while the port is stopped, and rolls back the frame it was
