@@ -14,8 +14,9 @@ every round.
 
 The copies owed are those of the model's decision. Each must be sent whole, sent stomped or
 counted once in CNT_DROP_DISABLED of the ingress, as the rules of port enable and soft reset give
-them for a stop before, in or after D and for a frame whose /T/ came before the stop. At 10G, D is
-the early decision, the one that the fast path table gives.
+them for a stop before, in or after the decision and for a frame whose /T/ came before the stop.
+At 25G that decision is D. At 10G it is the final decision in V3 + 3, and a frame cut before it
+keeps only the stomped copies that the early decision launched at D.
 """
 
 from common import SPEED_10G, SPEED_25G, configure, new_case, source, station
@@ -41,8 +42,7 @@ IN_FORCE = 2
 # Stops in force from D - 2 to D + 4, and around the /T/ of a short frame
 DECISION_OFFSETS = range(-2, 5)
 END_OFFSETS = range(-1, 3)
-# The interface gives no cycle for the final decision of a 10G frame. We place it as the 25G
-# decision is placed, three cycles after the third receive valid, and sweep around that.
+# Final decision of a 10G frame, three cycles after the third receive valid
 FINAL_VALID = 3
 LONG_SIZES = {SPEED_25G: (200, 400), SPEED_10G: (300, 420)}
 SHORT_SIZES = (64, 80)
@@ -69,6 +69,13 @@ def decision_cycle(sof, speed, phase):
 
 def final_cycle(sof, speed, phase):
     return tb.strobe_after(sof, FINAL_VALID, speed, phase) + tb.DECISION_DELAY
+
+
+def judged_cycle(sof, speed, phase):
+    """The decision that the stop rule is judged against, the final one at 10G."""
+    if speed == SPEED_10G:
+        return final_cycle(sof, speed, phase)
+    return decision_cycle(sof, speed, phase)
 
 
 def end_cycle(sof, size, lane, speed, phase):
@@ -268,14 +275,13 @@ def cpu_deliveries(log):
     return frames
 
 
-def window_name(speed, relative, final):
+def window_name(speed, relative):
+    name = "the final decision" if speed == SPEED_10G else "D"
     if relative < 0:
-        return "before D"
+        return f"before {name}"
     if relative == 0:
-        return "at D"
-    if speed == SPEED_10G:
-        return f"after D, final decision placed at D{final:+d}"
-    return "after D"
+        return f"at {name}"
+    return f"after {name}"
 
 
 def check(tally, expected, log, matcher, scenario):
@@ -297,13 +303,14 @@ def check(tally, expected, log, matcher, scenario):
         eof = log.rx_end.get(ident, sof)
         phase = scenario["pcs"][str(ingress)]["rx_phase"]
         decided = decision_cycle(sof, speed, phase)
-        final = final_cycle(sof, speed, phase) - decided
+        judged = judged_cycle(sof, speed, phase)
         after = [cycle for cycle in stops.get(ingress, []) if sof < cycle <= sof + ROUND // 2]
         if not after:
             tally.check("stop", False, f"frame {ident}: no stop of port {ingress} after its /S/")
             continue
         stop = min(after)
-        relative = stop - decided
+        early = stop - decided
+        relative = stop - judged
         kind, value = trial["aim"]
         aimed = stop_cycle(speed, phase, sof, trial["size"], trial["lane"], (kind, value))
         tally.check("aim", aimed == stop, f"frame {ident}: stop in force at {stop}, aimed at "
@@ -350,11 +357,12 @@ def check(tally, expected, log, matcher, scenario):
         disabled = deltas["drop_disabled"]
         sent = sum(whole.values()) + delivered
 
-        window = window_name(speed, relative, final)
+        window = window_name(speed, relative)
         ending = "frame cut" if cut else "frame ended before the stop"
+        final = f", final {judged}" if speed == SPEED_10G else ""
         label = (f"{SPEED_NAMES[speed]} {trial['mode']} {trial['shape']}, {trial['size']} bytes "
-                 f"lane {trial['lane']}, frame {ident}: /S/ {sof}, D {decided}, /T/ {eof}, "
-                 f"{trial['kind']} in force at D{relative:+d} ({window}, {ending}); model copies "
+                 f"lane {trial['lane']}, frame {ident}: /S/ {sof}, D {decided}{final}, /T/ {eof}, "
+                 f"{trial['kind']} in force at D{early:+d} ({window}, {ending}); model copies "
                  f"{sorted(copies)}{' and CPU' if cpu_copy else ''}, fast {sorted(fast)}, "
                  f"vlan drop {vlan}; seen whole {whole}, stomped {stomped}, CPU {delivered}, "
                  f"drop_disabled +{disabled}, drop_code +{deltas['drop_code']}, drop_vlan "
@@ -370,7 +378,15 @@ def check(tally, expected, log, matcher, scenario):
 
         # Outcomes that the rules allow, each a list of problems
         none = []
-        if sent or stomped or disabled or deltas["drop_vlan"]:
+        if speed == SPEED_10G:
+            # Only the copies that the early decision launched at D may leave, stomped, and a
+            # stop at D itself launches all of them or none
+            launched = fast if early > 0 or (early == 0 and stomped) else set()
+            if sent or disabled or deltas["drop_vlan"] or set(stomped) != launched:
+                none.append("a frame stopped before its final decision has only the "
+                            f"copies launched at D stomped ({sorted(launched)}), no other "
+                            "copy, and counts only CNT_DROP_CODE")
+        elif sent or stomped or disabled or deltas["drop_vlan"]:
             none.append("a frame stopped before its decision has no copy and counts only "
                         "CNT_DROP_CODE")
         decided_before = []
@@ -386,7 +402,7 @@ def check(tally, expected, log, matcher, scenario):
             if sent + disabled != owed or stomped:
                 decided_before.append(f"{owed} copies owed, each sent whole or counted once as "
                                       "CNT_DROP_DISABLED")
-            if relative > 0 and any(port not in whole for port in fast):
+            if early > 0 and any(port not in whole for port in fast):
                 decided_before.append("a fast-path copy granted before the stop did not leave "
                                       "whole")
         if deltas["drop_vlan"] != vlan:
@@ -427,8 +443,9 @@ def check(tally, expected, log, matcher, scenario):
                         "across D")
 
     for key in sorted(reached):
-        print(f"{' '.join(key)}: stops at D{min(reached[key]):+d} to D{max(reached[key]):+d}, "
-              f"failing at {sorted(failing.get(key, ()))}")
+        name = "final" if key[0] == "10G" else "D"
+        print(f"{' '.join(key)}: stops at {name}{min(reached[key]):+d} to "
+              f"{name}{max(reached[key]):+d}, failing at {sorted(failing.get(key, ()))}")
     for speed in GROUPS:
         for mode in MODES:
             for shape in LONG_SHAPES + SHORT_SHAPES:
