@@ -504,7 +504,11 @@ in lane 8 of cycle 0 is decided in cycle 8 and sends its five beats in cycles
 fast path because that beat frees the stream. Were the stream freed a cycle
 later, that frame would be read from the buffer and leave about 13 cycles
 after its launch cycle (``runt_late_decision_idle`` and ``runt_next_decision``
-cover it).
+cover it). The fast request itself says that it comes behind the leaving end
+beat (``stream_ending``), and the arbiter takes that in place of the stream's
+release, which the reader gives too late in the cycle for the fast grant.
+``a_fast_ending_released`` in ``tg_arbiter_chk`` asserts that the two come
+together.
 
 Each read stream sends a header beat and then data, never ahead of the
 writer, and is paced by credits from its egress FIFOs. A read stream is

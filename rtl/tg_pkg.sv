@@ -252,12 +252,14 @@ package tg_pkg;
     logic [VID_W-1:0] vid;
   } tg_fwd_t;
 
-  // Fast-path request: the copies an ingress may send through the bypass now
+  // Fast-path request: the copies an ingress may send through the bypass now.
+  // stream_ending asks behind the bypass end beat that leaves in this cycle.
   typedef struct packed {
     logic valid;
     logic mc_class;
     logic [NUM_XPORTS-1:0] port_map;
     logic [CYCLE_W-1:0] sof_cycle;
+    logic stream_ending;
   } tg_fast_req_t;
 
   // Launch notice to an egress granted on the fast path

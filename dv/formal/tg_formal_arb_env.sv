@@ -1,7 +1,8 @@
 // What the arbiter's own proofs take for granted of the buffer managers. A
 // stream is never released, nor gives its ending notice, in the cycle of its
-// grant, a held stream does neither before its go, and a fast request names
-// only line ports other than its own. The arbiter harness assumes these
+// grant, a held stream does neither before its go, a fast request names
+// only line ports other than its own, and one that asks behind a bypass end
+// beat comes with that beat's release. The arbiter harness assumes these
 // rules and the switch harness asserts them of the real buffer managers.
 module tg_formal_arb_env
   import tg_pkg::*;
@@ -30,6 +31,7 @@ module tg_formal_arb_env
     logic release_late;
     logic release_free;
     logic fast_lines;
+    logic fast_ending;
 
     assign young = arb_ibm_grant[i].valid ? (STREAMS'(1) << arb_ibm_grant[i].stream) : '0;
     always_comb begin
@@ -49,6 +51,8 @@ module tg_formal_arb_env
     assign fast_lines = ((ibm_arb_fast_req[i].port_map & ~LINE_PORTS) == '0) &&
         !ibm_arb_fast_req[i].port_map[i] &&
         (ibm_arb_fast_req[i].valid || ibm_arb_fast_req[i].port_map == '0);
+    assign fast_ending = !ibm_arb_fast_req[i].stream_ending ||
+        (ibm_arb_fast_req[i].valid && release_stream[BYPASS_STREAM]);
 
     if (ASSUME) begin : g_assume
       always_comb begin
@@ -56,6 +60,7 @@ module tg_formal_arb_env
           assume (release_late);
           assume (release_free);
           assume (fast_lines);
+          assume (fast_ending);
         end
       end
     end else begin : g_assert
@@ -64,6 +69,7 @@ module tg_formal_arb_env
           env_release_late : assert (release_late);
           env_release_free : assert (release_free);
           env_fast_lines : assert (fast_lines);
+          env_fast_ending : assert (fast_ending);
         end
       end
     end

@@ -175,9 +175,11 @@ module tg_arbiter
       ingress_two_free[i] = free_count >= 2;
       ingress_three_free[i] = free_count >= 3;
       // A bypass end beat leaving now frees the stream, because the next
-      // bypass unit sends nothing before the second cycle after its grant
+      // bypass unit sends nothing before the second cycle after its grant.
+      // The request says so itself, since the release comes too late in the
+      // cycle for the fast grant.
       fast_stream_ok[i] = !stream_busy_q[i][BYPASS_STREAM] ||
-          (ibm_arb_release[i].valid && (ibm_arb_release[i].stream == BYPASS_STREAM));
+          ibm_arb_fast_req[i].stream_ending;
     end
   end
 

@@ -14,6 +14,7 @@ module tg_arbiter_chk
     input logic [NUM_XPORTS-1:0] egress_idle_map,
     input logic [WORD_CNT_W-1:0] cpu_room_words,
     input tg_arb_req_t ibm_arb_req[NUM_XPORTS],
+    input tg_fast_req_t ibm_arb_fast_req[NUM_XPORTS],
     input tg_grant_t arb_ibm_grant[NUM_XPORTS],
     input tg_release_t ibm_arb_release[NUM_XPORTS],
     input tg_xconn_t arb_xbar_conn[NUM_XPORTS],
@@ -348,6 +349,15 @@ module tg_arbiter_chk
   a_cpu_claim_ready_claimed :
   assert property (@(posedge clk) disable iff (!rst_n) cpu_claim_ready_q |-> cpu_claim_q != '0);
 
+  // A fast request behind a bypass end beat comes with that beat's release
+  for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_fast_ending
+    a_fast_ending_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ibm_arb_fast_req[i].stream_ending |->
+        ibm_arb_fast_req[i].valid && ibm_arb_release[i].valid &&
+        (ibm_arb_release[i].stream == BYPASS_STREAM));
+  end
+
   for (genvar i = 0; i < NUM_XPORTS; i++) begin : g_cpu_claim
     // The claim masks the CPU requests of other ingresses from its first cycle
     a_cpu_claim_alone :
@@ -516,6 +526,7 @@ bind tg_arbiter tg_arbiter_chk u_arbiter_chk (
     .egress_idle_map(egress_idle_map),
     .cpu_room_words(cpu_room_words),
     .ibm_arb_req(ibm_arb_req),
+    .ibm_arb_fast_req(ibm_arb_fast_req),
     .arb_ibm_grant(arb_ibm_grant),
     .ibm_arb_release(ibm_arb_release),
     .arb_xbar_conn(arb_xbar_conn),

@@ -37,6 +37,7 @@ module tg_ibm_writer
     input logic cpu_over,
     input logic current_refs_one,
     input logic stream_free,
+    input logic stream_ending,
 
     // Bypass control
     input logic bypass_collecting,
@@ -272,7 +273,8 @@ module tg_ibm_writer
   // speed in D - 2. Otherwise two COMMITs could move both ports away by D - 2
   // and bring the egress back by D - 1, and both checks would pass.
   assign fast_ok = !IS_CPU && current_cut_through_q && fwd_first && !fwd.drop &&
-      bypass_collecting && stream_free && !in_reset && !current_rise_hold_q && (fast_map != '0) &&
+      bypass_collecting && (stream_free || stream_ending) && !in_reset && !current_rise_hold_q &&
+      (fast_map != '0) &&
       (port_fast_seen_q == (current_speed_q == SPEED_25G));
 
   always_comb begin
@@ -281,6 +283,7 @@ module tg_ibm_writer
     ibm_arb_fast_req.mc_class = fwd.mc_class;
     ibm_arb_fast_req.port_map = fast_ok ? fast_map : '0;
     ibm_arb_fast_req.sof_cycle = current_sof_cycle_q;
+    ibm_arb_fast_req.stream_ending = fast_ok && stream_ending;
   end
 
   assign bypass_req = fast_ok;
