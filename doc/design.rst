@@ -506,7 +506,10 @@ later, that frame would be read from the buffer and leave about 13 cycles
 after its launch cycle (``runt_late_decision_idle`` and ``runt_next_decision``
 cover it). The fast request itself says that it comes behind the leaving end
 beat (``stream_ending``), and the arbiter takes that in place of the stream's
-release, which the reader gives too late in the cycle for the fast grant.
+release, which the reader gives too late in the cycle for the fast grant. Only
+an end beat that drains from the holding FIFO counts, as the runt's does. One
+that passes straight from the receive beat is itself too late, so a frame
+decided in its very cycle is read from the buffer.
 ``a_fast_ending_released`` in ``tg_arbiter_chk`` asserts that the two come
 together.
 

@@ -112,7 +112,10 @@ module tg_ibm_bypass
   assign bypass_collecting = (state_q == BYPASS_COLLECT) && !overflow_q &&
       (hold_count < HOLD_COUNT_W'(HOLD_DEPTH - 1));
   assign bypass_active = (state_q == BYPASS_ACTIVE);
-  assign bypass_ending = source_valid && source_beat.eop && decided_q;
+  // Only an end beat drained from the holding FIFO counts as ending. One that
+  // passes straight from the receive beat comes too late in the cycle for the
+  // fast request that it would let through.
+  assign bypass_ending = (state_q == BYPASS_ACTIVE) && !hold_empty && hold_head.eop && decided_q;
 
   // Bypass state
   always_ff @(posedge clk or negedge rst_n) begin
