@@ -1368,6 +1368,28 @@ the bound checkers, which fired on legal input. Row 75 extends the fix of row
      - top-level cases ``pps_pulse_restart``, ``oversize_random``,
        ``cpu_limit_order`` and ``timebase_frozen``, each of which failed only
        by these assertions before the fix
+   * - 85
+     - A 25G cut-through port receives a 500-byte broadcast whose copy to an
+       idle egress takes the fast path in its decision cycle ``D`` while its
+       copy to a busy egress must wait, and the port stops from ``D + 1``.
+       The writer queues such a frame a cycle after ``D``, once the grant
+       shows which copies were launched, and by then it judged the frame cut
+       by the stop, so the waiting copy was neither queued nor counted, while
+       *Port enable and soft reset* keeps the decision of a frame decided
+       before the stop and counts each queued copy in ``CNT_DROP_DISABLED``.
+       A copy queued before the stop that reached its head after the stop had
+       cut its frame was dropped without a count as well.
+     - medium
+     - Fixed. The late enqueue takes the stop state of the decision cycle,
+       for the CPU copy and every drop counter too, and a flushed queue head
+       counts each copy, also when its frame ended bad. A frame that ended
+       good before the stop now counts its VLAN drop. The interface now says
+       that at 10G the stop rule means the final decision.
+     - top-level cases ``stop_after_fast_decision`` (stops from ``D`` to
+       ``D + 3``, with copies queued ahead and a CPU copy) and
+       ``stop_decision_sweep`` (stops from ``D - 2`` to ``D + 4`` for every
+       frame shape at both speeds and modes), buffer manager unit test (the
+       late enqueue with and without copies ahead)
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a
