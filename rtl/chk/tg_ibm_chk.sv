@@ -108,14 +108,15 @@ module tg_ibm_chk
   // Enqueue behind a fast ask. A final result that asks for the fast path in
   // a cycle its frame is not cut by a stop must queue, in the next cycle,
   // every copy of its map that the grant did not launch, whatever stop comes
-  // in between.
+  // in between. A header in the cycle of the ask closes the frame instead,
+  // which has then ended short and queues nothing.
   logic late_due_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_due_q <= 1'b0;
     end else begin
-      late_due_q <= fast_req_valid && fwd_final && !ask_cut;
+      late_due_q <= fast_req_valid && fwd_final && !ask_cut && !(rx_beat_valid && rx_beat_hdr);
     end
   end
   a_late_enqueue_keeps_decision :
