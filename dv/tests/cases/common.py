@@ -111,12 +111,19 @@ def tx_timing(log, scenario, egress):
     return pcs, speed_rule.pattern_switches(log, "tx"), initial, pcs[egress]["tx_phase"]
 
 
+def counter_reads(log):
+    """(port, counter number, value) of every 64-bit counter read, in order."""
+    reads = [read for read in log.reads if reg.CNT_BASE <= read[2] < reg.CNT_BASE + 0x4000]
+    for low, high in zip(reads[0::2], reads[1::2]):
+        if high[2] == low[2] + 4:
+            port, offset = divmod(low[2] - reg.CNT_BASE, reg.CNT_STRIDE)
+            yield port, offset // 8, low[3] | (high[3] << 32)
+
+
 def counter_values(log):
     """{(port, counter name): value} of every 64-bit counter read, the last read of each."""
-    reads = [read for read in log.reads if reg.CNT_BASE <= read[2] < reg.CNT_BASE + 0x4000]
     values = {}
-    for low, high in zip(reads[0::2], reads[1::2]):
-        port, offset = divmod(low[2] - reg.CNT_BASE, reg.CNT_STRIDE)
-        if high[2] == low[2] + 4 and offset // 8 < len(reg.COUNTERS):
-            values[(port, reg.COUNTERS[offset // 8])] = low[3] | (high[3] << 32)
+    for port, number, value in counter_reads(log):
+        if number < len(reg.COUNTERS):
+            values[(port, reg.COUNTERS[number])] = value
     return values

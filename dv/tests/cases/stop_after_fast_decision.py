@@ -11,7 +11,7 @@ short broadcasts ahead of the stopped one in the queue to egress 1, add a CPU co
 behind a full CPU egress FIFO, or tag the frame with a VLAN that leaves port 0 out.
 """
 
-from common import SPEED_10G, SPEED_25G, configure, new_case, source, station
+from common import SPEED_10G, SPEED_25G, configure, counter_reads, new_case, source, station
 from model import packets
 from model import registers as reg
 from model import timebase as tb
@@ -146,11 +146,7 @@ def build(seed):
 
 def counter_rises(log, count):
     """Rise of each counter over each trial, from the reads in their order."""
-    reads = [read for read in log.reads if reg.CNT_BASE <= read[2] < reg.CNT_BASE + 0x4000]
-    values = []
-    for low, high in zip(reads[0::2], reads[1::2]):
-        port, offset = divmod(low[2] - reg.CNT_BASE, reg.CNT_STRIDE)
-        values.append(((port, reg.COUNTERS[offset // 8]), low[3] | (high[3] << 32)))
+    values = [((port, reg.COUNTERS[number]), value) for port, number, value in counter_reads(log)]
     per_trial = len(PORT0_COUNTERS) + 2
     rises = []
     last = {}

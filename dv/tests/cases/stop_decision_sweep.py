@@ -19,11 +19,12 @@ At 25G that decision is D. At 10G it is the final decision in V3 + 3, and a fram
 keeps only the stomped copies that the early decision launched at D.
 """
 
-from common import SPEED_10G, SPEED_25G, configure, new_case, source, station
+from common import SPEED_10G, SPEED_25G, configure, counter_reads, new_case, source, station
 from model import packets
 from model import registers as reg
 from model import timebase as tb
 from model.stimulus import RESET_CYCLES
+from stop_common import DROP_STOPPED, drop_stopped_reg
 
 NUM_PORTS = 8
 # Ingress, idle egress and busy egresses of each speed
@@ -58,8 +59,6 @@ STOP_LENGTH = 40
 READ_AT = 600
 MODE_GAP = 1500
 COUNTERS_READ = ("drop_disabled", "drop_code", "drop_vlan")
-# Counter 24, copies discarded at a stopped egress, which the model's counter list lacks
-DROP_STOPPED = 24
 FINAL_COUNTERS = ("drop_admission", "drop_cpu_limit")
 
 
@@ -82,10 +81,6 @@ def end_cycle(sof, size, lane, speed, phase):
     """Strobe of the word that holds the frame's /T/."""
     word = ((8 if lane == 8 else 0) + 8 + size) // 16
     return tb.strobe_after(sof, word, speed, phase) if word else sof
-
-
-def drop_stopped_reg(port):
-    return reg.CNT_BASE + port * reg.CNT_STRIDE + DROP_STOPPED * 8
 
 
 def group_address(ingress, shape):
@@ -239,13 +234,9 @@ def build(seed):
 def counter_series(log):
     """{(port, counter): [value of each read, in order]}"""
     series = {}
-    reads = [read for read in log.reads if reg.CNT_BASE <= read[2] < reg.CNT_BASE + 0x4000]
-    for low, high in zip(reads[0::2], reads[1::2]):
-        if high[2] != low[2] + 4:
-            continue
-        port, offset = divmod(low[2] - reg.CNT_BASE, reg.CNT_STRIDE)
-        name = "drop_stopped" if offset // 8 == DROP_STOPPED else reg.COUNTERS[offset // 8]
-        series.setdefault((port, name), []).append(low[3] | (high[3] << 32))
+    for port, number, value in counter_reads(log):
+        name = "drop_stopped" if number == DROP_STOPPED else reg.COUNTERS[number]
+        series.setdefault((port, name), []).append(value)
     return series
 
 
