@@ -300,8 +300,10 @@ FCS that applies. The drops of its forwarding decision (``CNT_DROP_VLAN``,
 ``CNT_DROP_ADMISSION``, ``CNT_DROP_CPU_LIMIT``) are counted at the decision,
 also for a frame that later proves bad.
 
-A frame that has ended bad before its final decision may have its copies
-dropped or sent stomped, and the drops of its decision may go uncounted.
+A frame that has ended bad before its final decision may be decided up to 1
+cycle later than `Fast path`_ gives at 25G and 2 cycles later at 10G, may have
+its copies dropped or sent stomped, and the drops of its decision may go
+uncounted.
 
 A /S/ inside a frame ends that frame with a code error and starts a new one,
 which is received, stamped and counted as a frame that starts after a gap. It
@@ -1924,10 +1926,10 @@ as an ingress.
 
 * It drops every frame it receives. A frame in progress when the port stops
   is ended as bad, so its cut-through copies are stomped and its buffered
-  copies dropped. Its stomped copies hold the bytes received, padded with
-  zeros to 60, then the trailer where the egress adds one, and an inverted
-  FCS. The frame counts once as ``CNT_DROP_CODE``. A frame already cut at its
-  MTU counts as oversize. When the stop is in force before the frame's
+  copies dropped. Its stomped copies hold some or all of the bytes received,
+  edited as any copy is (untagging, padding and trailer), and close with an
+  inverted FCS. The frame counts once as ``CNT_DROP_CODE``. A frame already
+  cut at its MTU counts as oversize. When the stop is in force before the frame's
   decision cycle, the frame counts in no other counter, also when its VLAN
   leaves the port out or the port restarts before the decision. At 10G the
   decision meant in this item is the final one, in cycle ``V3 + 3`` (``V3`` as
