@@ -4,10 +4,7 @@
 // except /E/, at the MTU cut, or when the port is disabled or held in reset.
 module tg_rx_decode
   import tg_pkg::*;
-#(
-    parameter  int unsigned QUEUE_DEPTH   = 8,
-    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -22,9 +19,10 @@ module tg_rx_decode
     input logic [DATA_W-1:0] stamp_hdr_data,
 
     // Output queue
-    input logic [QUEUE_COUNT_W-1:0] queue_count,
     output logic [1:0] dec_queue_write,
     output tg_beat_t [1:0] dec_queue_beat,
+    output logic dec_end_short,
+    output logic dec_end_unqueued,
 
     // CRC operation of this word
     output logic dec_crc_valid,
@@ -42,8 +40,6 @@ module tg_rx_decode
   localparam int unsigned HALF_W = DATA_W / 2;
   localparam int unsigned HALF_LANES = LANES / 2;
   localparam int unsigned POS_W = LANE_W + 1;
-  // Room a start needs (old eop, header and one more beat in flight)
-  localparam int unsigned START_ROOM = 4;
 
   typedef enum logic [1:0] {
     RX_IDLE,
@@ -58,6 +54,8 @@ module tg_rx_decode
   logic [HALF_W-1:0] held_q;
   logic [LEN_W-1:0] count_q;
   logic [LEN_W-1:0] remaining_q;
+  // Data beats of the open frame, two meaning two or more
+  logic [1:0] beats_q;
 
   logic [DATA_W-1:0] word_data;
   logic [LANES-1:0] word_ctrl;
@@ -170,7 +168,6 @@ module tg_rx_decode
 
   // Start of a new frame
   logic busy;
-  logic room;
   logic start_now;
   logic start_is_lane8;
 
@@ -179,9 +176,8 @@ module tg_rx_decode
   // would have no byte. Inside a frame a lane-0 start needs lanes 8 to 15
   // free of ends, because a word has room for one end and one start only.
   assign busy = (state_q != RX_IDLE);
-  assign room = (queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - START_ROOM));
   assign start_is_lane8 = !(start0_ok && !start8_ok);
-  assign start_now = word_in && room && (start8_ok || (start0_ok && !(busy && end_high)));
+  assign start_now = word_in && (start8_ok || (start0_ok && !(busy && end_high)));
   assign dec_start_lane8 = start_is_lane8;
 
   // A lane-0 start carries its first frame bytes in lanes 8 to 15
@@ -190,7 +186,7 @@ module tg_rx_decode
   logic first_code;
 
   assign first_bytes = end_pos_high - POS_W'(HALF_LANES);
-  assign first_end   = (end_pos_high < POS_W'(LANES));
+  assign first_end   = end_high;
   assign first_code  = error_below_end_high || (first_end && !lane_term[end_pos_high[LANE_W-1:0]]);
 
   // Beats and CRC operation
@@ -228,7 +224,6 @@ module tg_rx_decode
   end
 
   tg_beat_t header_beat;
-  tg_beat_t first_beat;
   tg_beat_t abort_beat;
 
   always_comb begin
@@ -236,12 +231,6 @@ module tg_rx_decode
     header_beat.hdr = 1'b1;
     header_beat.nbytes = NBYTES_W'(LANES);
     header_beat.data = stamp_hdr_data;
-
-    first_beat = '0;
-    first_beat.sop = 1'b1;
-    first_beat.eop = 1'b1;
-    first_beat.nbytes = NBYTES_W'(first_bytes);
-    first_beat.data = {{HALF_W{1'b0}}, word_data[DATA_W-1:HALF_W]};
 
     // An aborted frame ends with an empty eop beat
     abort_beat = '0;
@@ -252,9 +241,17 @@ module tg_rx_decode
 
   assign start_count = start_is_lane8 ? '0 : LEN_W'(first_bytes);
 
+  // A frame that ends with at most two data beats has 32 bytes or fewer, so
+  // it is a runt or a code error whatever its bytes
+  logic short_end;
+
+  assign short_end = (beats_q == 2'd0) || ((beats_q == 2'd1) && !old_second);
+
   always_comb begin
     dec_queue_write = '0;
     dec_queue_beat = '0;
+    dec_end_short = 1'b0;
+    dec_end_unqueued = 1'b0;
     dec_crc_valid = 1'b0;
     dec_crc_last = 1'b0;
     dec_crc_restart = 1'b0;
@@ -282,6 +279,7 @@ module tg_rx_decode
           dec_queue_write[1] = 1'b1;
           dec_queue_beat[1]  = old_beat_second;
         end
+        dec_end_short = frame_end && short_end;
         dec_crc_valid = 1'b1;
         dec_crc_last = frame_end;
         dec_crc_eop_slot = old_second;
@@ -297,7 +295,10 @@ module tg_rx_decode
           dec_crc_restart = !start_is_lane8;
         end
       end else if (start_now) begin
-        dec_queue_write[0] = 1'b1;
+        // A lane-0 frame that ends in its start word has eight bytes at most,
+        // so only its CRC operation and its event are kept, and it puts no
+        // beat into the queue
+        dec_queue_write[0] = start_is_lane8 || !first_end;
         dec_queue_beat[0]  = header_beat;
         if (!start_is_lane8) begin
           dec_crc_valid = 1'b1;
@@ -305,10 +306,8 @@ module tg_rx_decode
           dec_crc_nbytes = NBYTES_W'(first_bytes);
           dec_crc_len = LEN_W'(first_bytes);
           if (first_end) begin
-            dec_queue_write[1] = 1'b1;
-            dec_queue_beat[1] = first_beat;
+            dec_end_unqueued = 1'b1;
             dec_crc_last = 1'b1;
-            dec_crc_eop_slot = 1'b1;
             dec_crc_code_err = first_code;
             dec_crc_runt = !first_code;
           end
@@ -326,6 +325,7 @@ module tg_rx_decode
       code_seen_q <= 1'b0;
       count_q <= '0;
       remaining_q <= '0;
+      beats_q <= '0;
     end else if (rx_block) begin
       state_q <= RX_IDLE;
       sop_pending_q <= 1'b0;
@@ -335,6 +335,7 @@ module tg_rx_decode
         code_seen_q <= !start_is_lane8 && error_below_end_high;
         count_q <= start_count;
         remaining_q <= cfg_mtu - start_count;
+        beats_q <= '0;
         if (!start_is_lane8 && first_end) begin
           state_q <= RX_IDLE;
           sop_pending_q <= 1'b0;
@@ -347,6 +348,9 @@ module tg_rx_decode
         code_seen_q <= code_seen_q || error_taken;
         count_q <= count_next;
         remaining_q <= remaining_q - LEN_W'(bytes_taken);
+        if (beats_q != 2'd2) begin
+          beats_q <= beats_q + 2'd1;
+        end
         if (over && !end_any) begin
           state_q <= RX_DISCARD;
         end else if (frame_end) begin

@@ -81,6 +81,9 @@ module tg_rx_mac
   logic [QUEUE_INDEX_W-1:0] queue_windex;
   logic [1:0] dec_queue_write;
   tg_beat_t [1:0] dec_queue_beat;
+  logic dec_end_short;
+  logic dec_end_unqueued;
+  logic queue_withdraw;
   logic dec_crc_valid;
   logic dec_crc_last;
   logic dec_crc_restart;
@@ -92,9 +95,7 @@ module tg_rx_mac
   logic dec_crc_oversize;
   logic [LEN_W-1:0] dec_crc_len;
 
-  tg_rx_decode #(
-      .QUEUE_DEPTH(QUEUE_DEPTH)
-  ) u_decode (
+  tg_rx_decode u_decode (
       .clk(clk),
       .rst_n(unit_rst_n),
       .rx_block(rx_block),
@@ -103,9 +104,10 @@ module tg_rx_mac
       .pcs_rx_word(pcs_rx_word),
       .dec_start_lane8(dec_start_lane8),
       .stamp_hdr_data(stamp_hdr_data),
-      .queue_count(queue_count),
       .dec_queue_write(dec_queue_write),
       .dec_queue_beat(dec_queue_beat),
+      .dec_end_short(dec_end_short),
+      .dec_end_unqueued(dec_end_unqueued),
       .dec_crc_valid(dec_crc_valid),
       .dec_crc_last(dec_crc_last),
       .dec_crc_restart(dec_crc_restart),
@@ -136,8 +138,23 @@ module tg_rx_mac
   logic fcs_patch_valid;
   logic [QUEUE_INDEX_W-1:0] fcs_patch_index;
   logic fcs_patch_err;
+  logic fcs_patch_drop_q;
+  logic queue_patch;
 
   assign dec_crc_eop_index = queue_windex + QUEUE_INDEX_W'(dec_crc_eop_slot);
+
+  // A frame with no beat in the queue, or a withdrawn one, keeps its event
+  // but its verdict is dropped, so it never lands on a slot that a later
+  // beat takes
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      fcs_patch_drop_q <= 1'b0;
+    end else begin
+      fcs_patch_drop_q <= dec_end_unqueued || queue_withdraw;
+    end
+  end
+
+  assign queue_patch = fcs_patch_valid && !fcs_patch_drop_q;
 
   tg_rx_fcs_check #(
       .QUEUE_INDEX_W(QUEUE_INDEX_W)
@@ -171,7 +188,9 @@ module tg_rx_mac
       .queue_wcycle(time_now.cycle),
       .queue_windex(queue_windex),
       .queue_count(queue_count),
-      .queue_patch(fcs_patch_valid),
+      .queue_end_short(dec_end_short),
+      .queue_withdraw(queue_withdraw),
+      .queue_patch(queue_patch),
       .queue_patch_index(fcs_patch_index),
       .queue_patch_err(fcs_patch_err),
       .rx_beat_valid(rx_beat_valid),
@@ -185,9 +204,10 @@ module tg_rx_mac
   // keep that same set for the parser and the buffer manager, which see the
   // frame a few cycles later. An entry is pushed with the header beat and
   // popped when the frame's sop beat leaves, so the head is already the
-  // frame's own set when its header leaves. Every frame sends a sop beat
-  // (an abort included), and a start needs free room in the output queue,
-  // so at most FRAME_CFG_DEPTH frames are ever waiting.
+  // frame's own set when its header leaves. Every frame in the queue sends a
+  // sop beat (an abort included), and a withdrawn frame, always the newest,
+  // takes its entry back. Each waiting frame holds its header or its sop
+  // beat in the output queue, except the one still arriving.
   localparam int unsigned FRAME_CFG_DEPTH = 4;
   localparam int unsigned FRAME_CFG_COUNT_W = $clog2(FRAME_CFG_DEPTH + 1);
 
@@ -196,12 +216,15 @@ module tg_rx_mac
   logic [FRAME_CFG_COUNT_W-1:0] frame_cfg_count_q;
   logic frame_cfg_push;
   logic frame_cfg_pop;
+  logic frame_cfg_drop;
   logic [FRAME_CFG_COUNT_W-1:0] frame_cfg_slot;
 
   assign frame_cfg_push = (dec_queue_write[0] && dec_queue_beat[0].hdr) ||
       (dec_queue_write[1] && dec_queue_beat[1].hdr);
   assign frame_cfg_pop = rx_beat_valid && rx_beat.sop && (frame_cfg_count_q != '0);
-  assign frame_cfg_slot = frame_cfg_count_q - FRAME_CFG_COUNT_W'(frame_cfg_pop);
+  assign frame_cfg_drop = queue_withdraw;
+  assign frame_cfg_slot = frame_cfg_count_q - FRAME_CFG_COUNT_W'(frame_cfg_pop) -
+      FRAME_CFG_COUNT_W'(frame_cfg_drop);
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
