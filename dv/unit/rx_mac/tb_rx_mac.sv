@@ -37,6 +37,8 @@ module tb_rx_mac;
     // Frame that this one's /S/ ends, and whether the MAC starts nothing here
     int cuts = -1;
     bit ignored;
+    // Lane of /S/ when it follows a gap
+    int start_lane = 0;
     // Filled by the driver
     bit sent;
     bit dropped;
@@ -111,18 +113,27 @@ module tb_rx_mac;
   int unsigned count_release_start;
   int unsigned count_inside[2];
   int unsigned count_ignored;
+  int unsigned count_unqueued;
+  int unsigned count_withdrawn;
   bit release_at_start;
 
   int unsigned passed;
   int unsigned failed;
+  int unsigned phase_failed;
+  int unsigned fail_limit;
   int unsigned seed;
   longint unsigned cycle;
 
   task automatic fail(string what);
     failed++;
-    if (failed <= 30) begin
+    if (failed <= fail_limit) begin
       $display("FAIL cycle %0d: %s", cycle, what);
     end
+  endtask
+
+  task automatic report_phase(string name);
+    $display("rx_mac: phase %s, %0d failed", name, failed - phase_failed);
+    phase_failed = failed;
   endtask
 
   task automatic check(bit condition, string what);
@@ -412,8 +423,8 @@ module tb_rx_mac;
                    frame.bytes[length-4]};
   endfunction
 
-  // Compare one frame and its event with the model
-  task automatic check_frame(tb_frame frame, tb_seen seen, tg_rx_evt_t event_seen);
+  // What the model expects of one frame
+  typedef struct {
     int end_pos;
     int kept;
     bit code;
@@ -421,42 +432,99 @@ module tb_rx_mac;
     bit runt;
     bit fcs_bad;
     bit err;
-    int mtu;
-    tg_hdr_t stamp;
     int beats;
     bit empty_eop;
-    string name;
+  } tb_outcome_t;
 
-    name = $sformatf(
+  function automatic tb_outcome_t model_outcome(tb_frame frame);
+    tb_outcome_t outcome;
+    int mtu;
+    mtu = frame.cfg.mtu;
+    outcome.end_pos = (frame.fault == FAULT_BAD_CONTROL || frame.fault == FAULT_START_INSIDE) ?
+        frame.fault_pos : frame.bytes.size();
+    outcome.kept = (outcome.end_pos > mtu) ? mtu : outcome.end_pos;
+    outcome.code = (frame.fault == FAULT_ERROR_CHAR && frame.fault_pos < outcome.kept) ||
+        ((frame.fault == FAULT_BAD_CONTROL || frame.fault == FAULT_START_INSIDE) &&
+         outcome.end_pos <= mtu);
+    outcome.oversize = !outcome.code && outcome.end_pos > mtu;
+    outcome.runt = !outcome.code && !outcome.oversize && outcome.kept < FRAME_MIN;
+    outcome.fcs_bad = !outcome.code && !outcome.oversize && !outcome.runt && !model_fcs_good(frame);
+    if (frame.aborted) begin
+      outcome.code = 1'b1;
+      outcome.oversize = 1'b0;
+      outcome.runt = 1'b0;
+      outcome.fcs_bad = 1'b0;
+    end
+    outcome.err = outcome.code || outcome.oversize || outcome.runt || outcome.fcs_bad;
+    outcome.empty_eop = frame.lane8 ? ((outcome.kept % 16) == 0) : (outcome.kept == 0);
+    outcome.beats = (outcome.kept + 15) / 16 + (outcome.empty_eop ? 1 : 0);
+    return outcome;
+  endfunction
+
+  // A lane-0 frame whose end falls in lanes 8 to 15 of its start word never
+  // enters the queue, and a bad frame of at most two data beats may be
+  // withdrawn from it while its header waits
+  function automatic bit model_unqueued(tb_frame frame, tb_outcome_t outcome);
+    return !frame.lane8 && !frame.aborted && outcome.end_pos < 8;
+  endfunction
+
+  function automatic bit model_withdrawable(tb_frame frame, tb_outcome_t outcome);
+    return outcome.err && !frame.aborted && outcome.beats <= 2;
+  endfunction
+
+  function automatic string frame_name(tb_frame frame);
+    return $sformatf(
         "frame %0d (len %0d, lane %0d, fault %0d)",
         frame.id,
         frame.bytes.size(),
         frame.lane8 ? 8 : 0,
         frame.fault
     );
-    mtu = frame.cfg.mtu;
-    end_pos = (frame.fault == FAULT_BAD_CONTROL || frame.fault == FAULT_START_INSIDE) ?
-        frame.fault_pos : frame.bytes.size();
-    kept = (end_pos > mtu) ? mtu : end_pos;
-    code = (frame.fault == FAULT_ERROR_CHAR && frame.fault_pos < kept) ||
-        ((frame.fault == FAULT_BAD_CONTROL || frame.fault == FAULT_START_INSIDE) &&
-         end_pos <= mtu);
-    oversize = !code && end_pos > mtu;
-    runt = !code && !oversize && kept < FRAME_MIN;
-    fcs_bad = !code && !oversize && !runt && !model_fcs_good(frame);
-    if (frame.aborted) begin
-      code = 1'b1;
-      oversize = 1'b0;
-      runt = 1'b0;
-      fcs_bad = 1'b0;
-    end
-    err = code || oversize || runt || fcs_bad;
+  endfunction
+
+  // Compare a frame's event with the model
+  task automatic check_event(tb_frame frame, tb_outcome_t outcome, tg_rx_evt_t event_seen);
+    string name;
+    name = frame_name(frame);
     count_aborted += frame.aborted;
-    count_code += code && !frame.aborted;
-    count_oversize += oversize;
-    count_runt += runt;
-    count_fcs += fcs_bad;
-    count_good += !err;
+    count_code += outcome.code && !frame.aborted;
+    count_oversize += outcome.oversize;
+    count_runt += outcome.runt;
+    count_fcs += outcome.fcs_bad;
+    count_good += !outcome.err;
+    check(
+        event_seen.valid && event_seen.code_err == outcome.code &&
+          event_seen.oversize == outcome.oversize && event_seen.runt == outcome.runt &&
+          event_seen.fcs_err == outcome.fcs_bad &&
+          (frame.aborted || event_seen.len == LEN_W'(outcome.kept)),
+        $sformatf(
+        "%s event %p, model code %b over %b runt %b fcs %b len %0d",
+        name,
+        event_seen,
+        outcome.code,
+        outcome.oversize,
+        outcome.runt,
+        outcome.fcs_bad,
+        outcome.kept
+        ));
+  endtask
+
+  // Header waits in the runs of short frames
+  longint header_extra_worst;
+  longint unsigned header_wait_worst;
+  bit header_strict;
+
+  // Compare the header and beats of one frame with the model
+  task automatic check_frame(tb_frame frame, tb_outcome_t outcome, tb_seen seen,
+                             longint unsigned previous_end);
+    int kept;
+    tg_hdr_t stamp;
+    int beats;
+    longint unsigned header_bound;
+    string name;
+
+    name = frame_name(frame);
+    kept = outcome.kept;
     count_shared += frame.shared_start;
     count_lane8 += frame.lane8;
     count_lane0 += !frame.lane8;
@@ -475,25 +543,30 @@ module tb_rx_mac;
            seen.hdr_cycle == last_beat_cycle + 1),
         $sformatf("%s header %0d cycles after /S/", name, seen.hdr_cycle - frame.start_cycle));
 
-    // Event
-    check(
-        event_seen.valid && event_seen.code_err == code && event_seen.oversize == oversize &&
-          event_seen.runt == runt && event_seen.fcs_err == fcs_bad &&
-          (frame.aborted || event_seen.len == LEN_W'(kept)),
-        $sformatf(
-        "%s event %p, model code %b over %b runt %b fcs %b len %0d",
-        name,
-        event_seen,
-        code,
-        oversize,
-        runt,
-        fcs_bad,
-        kept
-        ));
+    // A header leaves one cycle after /S/, or three after the end word of the
+    // frame before, as behind an end beat with its verdict
+    header_bound = frame.start_cycle + 1;
+    if (previous_end + 3 > header_bound) begin
+      header_bound = previous_end + 3;
+    end
+    if (header_strict) begin
+      if (longint'(seen.hdr_cycle) - longint'(header_bound) > header_extra_worst) begin
+        header_extra_worst = longint'(seen.hdr_cycle) - longint'(header_bound);
+      end
+      if (seen.hdr_cycle - frame.start_cycle > header_wait_worst) begin
+        header_wait_worst = seen.hdr_cycle - frame.start_cycle;
+      end
+      check(seen.hdr_cycle <= header_bound, $sformatf(
+            "%s header %0d cycles after /S/, %0d after the end word before",
+            name,
+            seen.hdr_cycle - frame.start_cycle,
+            longint'(seen.hdr_cycle) - longint'(previous_end)
+            ));
+    end
 
     // Bytes and beats
     beats = seen.beat_nbytes.size();
-    check(beats > 0 && seen.beat_err[beats-1] == err, $sformatf("%s eop err", name));
+    check(beats > 0 && seen.beat_err[beats-1] == outcome.err, $sformatf("%s eop err", name));
     if (frame.aborted) begin
       check(
           seen.beat_nbytes[beats-1] == 0 && seen.bytes.size() <= kept &&
@@ -501,9 +574,8 @@ module tb_rx_mac;
           $sformatf("%s aborted shape", name));
       kept = seen.bytes.size();
     end else begin
-      empty_eop = frame.lane8 ? ((kept % 16) == 0) : (kept == 0);
-      count_empty_eop += empty_eop;
-      check(beats == (kept + 15) / 16 + (empty_eop ? 1 : 0) && seen.bytes.size() == kept, $sformatf(
+      count_empty_eop += outcome.empty_eop;
+      check(beats == outcome.beats && seen.bytes.size() == kept, $sformatf(
             "%s has %0d beats, %0d bytes", name, beats, seen.bytes.size()));
     end
     for (int index = 0; index < kept && index < seen.bytes.size(); index++) begin
@@ -530,7 +602,7 @@ module tb_rx_mac;
         longint unsigned previous;
         previous = (beat == 0) ? seen.hdr_cycle : seen.beat_cycle[beat-1];
         if (beat == beats - 1) begin
-          last_pos = end_pos > mtu ? mtu : end_pos;
+          last_pos = outcome.kept;
           ready = frame.pos_cycle[last_pos];
           latest = ready + 3 + frame.shared_start;
         end else begin
@@ -662,11 +734,19 @@ module tb_rx_mac;
   bit [1:0][LANES-1:0] end_lane_seen;
 
 
-  // Match sent frames with what came out
+  // Match sent frames with what came out. Every received frame gives one
+  // event in order, and its beats unless the model lets it stay out of the
+  // queue, in which case the next frame's header must not be mistaken for its
+  // own (their /S/ cycles differ).
   task automatic check_all();
     int seen_index;
-    seen_index = 0;
+    int event_index;
+    longint unsigned previous_end;
+    seen_index   = 0;
+    event_index  = 0;
+    previous_end = 0;
     foreach (frames[index]) begin
+      tb_outcome_t outcome;
       if (index > 0 && frames[index].sent && frames[index-1].sent) begin
         frames[index].shared_start = frames[index].start_cycle ==
             frames[index-1].pos_cycle[frame_end_pos(frames[index-1])];
@@ -677,29 +757,53 @@ module tb_rx_mac;
       end
       if (!frames[index].sent) begin
         fail($sformatf("frame %0d never sent", index));
+        continue;
       end else if (frames[index].ignored) begin
         count_ignored++;
         passed++;
+        continue;
       end else if (frames[index].dropped) begin
         count_dropped++;
         passed++;
-      end else if (seen_index >= seen_frames.size() || seen_index >= seen_events.size()) begin
-        fail($sformatf("frame %0d missing at the output", index));
+        continue;
+      end
+      outcome = model_outcome(frames[index]);
+      if (event_index >= seen_events.size()) begin
+        fail($sformatf("frame %0d has no event", index));
       end else begin
-        check_frame(frames[index], seen_frames[seen_index], seen_events[seen_index]);
+        check_event(frames[index], outcome, seen_events[event_index]);
+      end
+      event_index++;
+      if (seen_index < seen_frames.size() &&
+          seen_frames[seen_index].sof_cycle == CYCLE_W'(frames[index].start_cycle)) begin
+        check(!model_unqueued(frames[index], outcome), $sformatf(
+              "%s ends in its start word but was queued", frame_name(frames[index])));
+        check_frame(frames[index], outcome, seen_frames[seen_index], previous_end);
         last_beat_cycle = seen_frames[seen_index].beat_cycle[$];
         seen_index++;
         if (frames[index].cuts >= 0) begin
           count_inside[frames[index].lane8]++;
         end
+      end else if (model_unqueued(frames[index], outcome)) begin
+        count_unqueued++;
+        passed++;
+      end else if (model_withdrawable(frames[index], outcome)) begin
+        count_withdrawn++;
+        passed++;
+      end else begin
+        fail($sformatf("%s missing at the output", frame_name(frames[index])));
+      end
+      if (!frames[index].aborted) begin
+        previous_end = frames[index].pos_cycle[frame_end_pos(frames[index])];
       end
     end
-    if (seen_index != seen_frames.size() || seen_index != seen_events.size()) begin
+    if (seen_index != seen_frames.size() || event_index != seen_events.size()) begin
       fail($sformatf(
-           "%0d frames and %0d events seen, %0d expected",
+           "%0d frames and %0d events seen, %0d and %0d expected",
            seen_frames.size(),
            seen_events.size(),
-           seen_index
+           seen_index,
+           event_index
            ));
     end
     frames.delete();
@@ -875,13 +979,185 @@ module tb_rx_mac;
     cfg.mtu = LEN_W'(MTU_MAX);
   endtask
 
+  // Runs of frames that last one or two receive words
+  //
+  // Each run puts a /S/ in nearly every valid word: lane-0 runts closed in
+  // their start word, frames closed by /T/ in the next word, and frames cut
+  // by the /S/ of the next in lane 0 or 8. A good frame follows every run.
+  task automatic pad_to_lane(int lane);
+    while ((lane_data.size() % 16) != lane) begin
+      push_lane(8'h07, 1'b1, -1, -1);
+    end
+  endtask
+
+  // Frames linked by next_frame are sent by the cut of the one before, and
+  // any other frame starts at its own start_lane
+  task automatic queue_chain(tb_frame chain[$]);
+    int index;
+    index = 0;
+    while (index < chain.size()) begin
+      pad_to_lane(chain[index].start_lane);
+      add_frame(chain[index], -1);
+      while (index < chain.size() && chain[index].next_frame != null) begin
+        index++;
+      end
+      index++;
+    end
+  endtask
+
+  function automatic tb_frame make_cut(int lane, int cut_lane);
+    tb_frame frame;
+    frame = make_frame(64, FAULT_START_INSIDE, 0);
+    frame.start_lane = lane;
+    // Byte k of a lane-0 frame sits in lane k + 8 of the word stream
+    frame.fault_pos = (lane == 0) ? 8 + cut_lane : cut_lane;
+    return frame;
+  endfunction
+
+  function automatic tb_frame make_closed(int lane, int length);
+    tb_frame frame;
+    frame = make_frame(length, FAULT_NONE, 0);
+    frame.start_lane = lane;
+    return frame;
+  endfunction
+
+  // Link each cut frame to the frame after it
+  function automatic void link_chain(tb_frame chain[$]);
+    for (int index = 0; index + 1 < chain.size(); index++) begin
+      if (chain[index].fault == FAULT_START_INSIDE) begin
+        chain[index].next_frame = chain[index+1];
+      end
+    end
+  endfunction
+
+  // The patterns of a lost start: lane-0 runts of four bytes, one in every
+  // valid word, then a good frame in lane 8; and 64-byte frames cut after 0
+  // to 8 bytes by the /S/ of the next, one in every valid word, then a good
+  // frame whose lane-0 /S/ ends the last of them
+  task automatic test_start_runs(tg_speed_e speed);
+    set_speed(speed);
+    cfg.mtu = LEN_W'(200);
+    repeat (30) step_cycle();
+    header_strict = 1'b1;
+    for (int round = 0; round < 20; round++) begin
+      tb_frame chain[$];
+      int runts;
+      runts = (round == 0) ? 10 : 6 + $urandom % 10;
+      for (int index = 0; index < runts; index++) begin
+        chain.push_back(make_closed(0, 4));
+      end
+      chain.push_back(make_closed(8, 74));
+      queue_chain(chain);
+      repeat (16 + $urandom % 32) push_lane(8'h07, 1'b1, -1, -1);
+    end
+    for (int round = 0; round < 40; round++) begin
+      tb_frame chain[$];
+      int lane;
+      lane = ($urandom % 2) ? 8 : 0;
+      for (int index = 0; index < 14; index++) begin
+        int cut_lane;
+        cut_lane = 0;
+        if (lane == 8 && index < 13 && ($urandom % 2) != 0) begin
+          cut_lane = 8;
+        end
+        chain.push_back(make_cut(lane, cut_lane));
+        lane = cut_lane;
+      end
+      chain.push_back(make_closed(0, (round % 2 == 0) ? 85 : 72));
+      link_chain(chain);
+      queue_chain(chain);
+      repeat (16 + $urandom % 32) push_lane(8'h07, 1'b1, -1, -1);
+    end
+    run_stream(0, 0);
+    check_all();
+    header_strict = 1'b0;
+    cfg.mtu = LEN_W'(MTU_MAX);
+  endtask
+
+  // Random runs of 6 to 30 such frames, each run closed by a good frame
+  task automatic test_short_runs(tg_speed_e speed, int runs);
+    set_speed(speed);
+    cfg.mtu = LEN_W'(200);
+    repeat (30) step_cycle();
+    header_strict = 1'b1;
+    for (int round = 0; round < runs; round++) begin
+      tb_frame chain[$];
+      int lane;
+      bit cut_in;
+      int count;
+      lane   = ($urandom % 2) ? 8 : 0;
+      cut_in = 1'b0;
+      count  = 6 + $urandom % 25;
+      for (int index = 0; index < count; index++) begin
+        int pick;
+        pick = $urandom % 100;
+        if (lane == 0) begin
+          if (pick < (cut_in ? 5 : 30)) begin
+            // Closed in lanes 8 to 15 of its start word
+            chain.push_back(make_closed(0, $urandom % 8));
+            lane   = ($urandom % 2) ? 8 : 0;
+            cut_in = 1'b0;
+          end else if (pick < 45) begin
+            // Closed in lanes 0 to 7 of the next word, next /S/ in lane 8
+            chain.push_back(make_closed(0, 8 + $urandom % 8));
+            lane   = 8;
+            cut_in = 1'b0;
+          end else if (pick < 70) begin
+            chain.push_back(make_cut(0, 0));
+            lane   = 0;
+            cut_in = 1'b1;
+          end else if (pick < 90) begin
+            chain.push_back(make_cut(0, 8));
+            lane   = 8;
+            cut_in = 1'b1;
+          end else begin
+            // Closed in lanes 8 to 15 of the next word
+            chain.push_back(make_closed(0, 16 + $urandom % 8));
+            lane   = ($urandom % 2) ? 8 : 0;
+            cut_in = 1'b0;
+          end
+        end else begin
+          if (pick < 30) begin
+            chain.push_back(make_closed(8, $urandom % 8));
+            lane   = 8;
+            cut_in = 1'b0;
+          end else if (pick < 60) begin
+            chain.push_back(make_cut(8, 0));
+            lane   = 0;
+            cut_in = 1'b1;
+          end else if (pick < 90) begin
+            chain.push_back(make_cut(8, 8));
+            lane   = 8;
+            cut_in = 1'b1;
+          end else begin
+            chain.push_back(make_closed(8, 8 + $urandom % 8));
+            lane   = ($urandom % 2) ? 8 : 0;
+            cut_in = 1'b0;
+          end
+        end
+      end
+      chain.push_back(make_closed(lane, 64 + $urandom % 64));
+      link_chain(chain);
+      queue_chain(chain);
+      repeat ($urandom % 40) push_lane(8'h07, 1'b1, -1, -1);
+    end
+    run_stream(0, 0);
+    check_all();
+    header_strict = 1'b0;
+    cfg.mtu = LEN_W'(MTU_MAX);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
+    if (!$value$plusargs("fail_limit=%d", fail_limit)) begin
+      fail_limit = 30;
+    end
     void'($urandom(seed));
     passed = 0;
     failed = 0;
+    phase_failed = 0;
     cycle = 0;
     in_seen = 1'b0;
     rx_block_now = 1'b0;
@@ -906,6 +1182,11 @@ module tb_rx_mac;
     count_release_start = 0;
     count_inside = '{0, 0};
     count_ignored = 0;
+    count_unqueued = 0;
+    count_withdrawn = 0;
+    header_extra_worst = -100;
+    header_wait_worst = 0;
+    header_strict = 1'b0;
     last_beat_cycle = 0;
     release_at_start = 1'b0;
     cfg_change_every = 0;
@@ -942,24 +1223,50 @@ module tb_rx_mac;
       check(frames[index].dropped, "frame before init done not dropped");
     end
     check_all();
+    report_phase("before init done");
 
     test_end_lanes(SPEED_25G);
+    report_phase("end lanes 25G");
     test_end_lanes(SPEED_10G);
+    report_phase("end lanes 10G");
     test_errors(SPEED_25G);
+    report_phase("errors 25G");
     test_errors(SPEED_10G);
+    report_phase("errors 10G");
     test_start_inside(SPEED_25G, MTU_MAX);
+    report_phase("start inside 25G");
     test_start_inside(SPEED_10G, MTU_MAX);
+    report_phase("start inside 10G");
     test_start_inside(SPEED_25G, 100);
+    report_phase("start inside 25G MTU 100");
+    test_start_runs(SPEED_25G);
+    report_phase("start runs 25G");
+    test_start_runs(SPEED_10G);
+    report_phase("start runs 10G");
+    test_short_runs(SPEED_25G, 80);
+    report_phase("short runs 25G");
+    test_short_runs(SPEED_10G, 40);
+    report_phase("short runs 10G");
     test_oversize(SPEED_25G);
+    report_phase("oversize 25G");
     test_oversize(SPEED_10G);
+    report_phase("oversize 10G");
     test_stamp_rollover(SPEED_25G);
+    report_phase("stamp rollover 25G");
     test_stamp_rollover(SPEED_10G);
+    report_phase("stamp rollover 10G");
     test_block(SPEED_25G);
+    report_phase("block 25G");
     test_block(SPEED_10G);
+    report_phase("block 10G");
     test_random(SPEED_25G, 300, 400, 1'b1);
+    report_phase("random 25G");
     test_random(SPEED_10G, 200, 400, 1'b1);
+    report_phase("random 10G");
     test_random(SPEED_25G, 40, 9216, 1'b0);
+    report_phase("jumbo 25G");
     test_random(SPEED_10G, 20, 9216, 1'b0);
+    report_phase("jumbo 10G");
 
     $display("rx_mac: good %0d, fcs %0d, runt %0d, oversize %0d, code %0d, aborted %0d",
              count_good, count_fcs, count_runt, count_oversize, count_code, count_aborted);
@@ -969,11 +1276,16 @@ module tb_rx_mac;
              count_rollover, count_rollover_lane8);
     $display("rx_mac: started by a /S/ inside a frame in lane 0 %0d, lane 8 %0d, none %0d",
              count_inside[0], count_inside[1], count_ignored);
+    $display("rx_mac: kept out of the queue %0d, withdrawn %0d", count_unqueued, count_withdrawn);
+    $display(
+        "rx_mac: in runs of short frames a header left at most %0d cycles after /S/, %0d past its bound at worst",
+        header_wait_worst, header_extra_worst);
     check(
         count_good > 0 && count_fcs > 0 && count_runt > 0 && count_oversize > 0 &&
           count_code > 0 && count_aborted > 0 && count_dropped > 0 && count_shared > 0 &&
           count_empty_eop > 0 && count_lane8 > 0 && count_lane0 > 0 && count_rollover_lane8 > 0 && count_release_start > 0 &&
-          count_inside[0] > 0 && count_inside[1] > 0 && count_ignored > 0,
+          count_inside[0] > 0 && count_inside[1] > 0 && count_ignored > 0 &&
+          count_unqueued > 0 && count_withdrawn > 0,
         "some outcome was never reached");
     $display("rx_mac: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
