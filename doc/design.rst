@@ -158,6 +158,45 @@ lane-8 /S/ wins over a lane-0 /S/ of the same word, whose frame would have no
 byte. The new header waits in the queue behind the cut frame's end beat and
 its verdict, so it leaves up to two cycles later than after a gap.
 
+Frames that last one word could fill the output queue. Each puts two beats in
+(its end and the next header) while the queue sends one a cycle, and at 25G a
+/S/ can come in every valid word, 20 cycles in 33. We never refuse a start
+for that. Instead the very short frames stay out of the queue:
+
+* A lane-0 frame that ends in its start word holds at most eight bytes. It
+  writes no beat at all, neither header nor data.
+* A frame that ends with at most two data beats holds at most 32 bytes, for
+  either start lane, so it is a runt or a code error whatever its bytes. If
+  its header is still queued behind another entry when it ends, the frame is
+  withdrawn. Every entry from its header to the tail, and the end beats of
+  that cycle, turn void.
+
+Both kinds keep their CRC operation and statistics event, so
+``CNT_RX_FRAMES`` and their drop counter count them as usual. Only their
+verdict is dropped, and a withdrawn frame gives back its entry in the frame
+settings FIFO, where it is always the newest. The parser and the buffer
+manager never see such a frame, which the interface allows for a frame that
+ends bad before its decision.
+
+The head of the queue is always a real beat, and a header never waits for a
+verdict, so a header that is not at the head cannot leave in the cycle of the
+withdraw. The queue keeps the newest header's slot and whether it is still
+queued in registers, which makes that test a register compare. The read
+pointer steps over void entries in the cycle that it leaves the entry before
+them, and never spends a cycle on them. The next real entry behind the head
+is found from the registered void flags ahead of time. The withdraw and the
+write strobes come late from the pins, so, as with the free-slot loads, they
+only choose between four read pointers (that next real entry, either slot
+written now, or the tail) and set flags. They never reach the entries' beat
+data, and the read pointer still points straight at the beat to send.
+
+A header then leaves at most three cycles after its write, which is the wait
+behind an end beat written in the same cycle and its verdict, as after any
+frame that ends in the word of the next /S/. ``tg_rx_mac_chk`` asserts in
+every simulation that no start the interface names is refused, that the queue
+and the frame settings FIFO never overflow, that the head of the queue is a
+real beat and that a header leaves within those three cycles.
+
 Parser and table copies
 ~~~~~~~~~~~~~~~~~~~~~~~
 
