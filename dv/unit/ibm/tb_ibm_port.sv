@@ -646,7 +646,9 @@ module tb_ibm_port #(
 
     // Forwarding results
     fwd = '0;
-    if (decision_frame != null) begin
+    if (scripted) begin
+      drive_script_result();
+    end else if (decision_frame != null) begin
       if (cycle == fwd_first_cycle) begin
         fwd = decision_frame.has_early ? decision_frame.early_fwd : decision_frame.final_fwd;
       end else if (cycle == fwd_final_cycle) begin
@@ -666,7 +668,9 @@ module tb_ibm_port #(
     // Receive beats
     rx_beat_valid = 1'b0;
     rx_beat = '0;
-    if (tx_frame != null) begin
+    if (scripted) begin
+      drive_script_beat();
+    end else if (tx_frame != null) begin
       tx_credit += pace_line_rate ? (cfg.speed ? 2500 : 1000) : (chance(
           cfg.speed ? 61 : 25
       ) ? 4125 : 0);
@@ -803,6 +807,124 @@ module tb_ibm_port #(
     rx_sof_cycle = tx_frame.sof_cycle;
     send_beat(beat);
   endtask
+
+  // Scripted traffic: each beat and each lookup result goes out in the cycle
+  // it is filed under, so a header can come before the final result of a
+  // frame that ended bad, as the receive side allows
+  bit scripted;
+  tb_ibm_frame script_beat_frame[int];
+  tg_beat_t script_beat[int];
+  tb_ibm_frame script_result_frame[int];
+  bit script_result_final[int];
+  int script_last;
+  bit script_header_busy[int];
+
+  function automatic void drive_script_result();
+    tb_ibm_frame frame;
+    if (!script_result_frame.exists(cycle)) begin
+      return;
+    end
+    frame = script_result_frame[cycle];
+    decision_frame = frame;
+    if (script_result_final[cycle]) begin
+      fwd = frame.final_fwd;
+      frame.final_cycle = cycle;
+      model_decide(frame);
+    end else begin
+      fwd = frame.early_fwd;
+    end
+    if (!frame.has_early || !script_result_final[cycle]) begin
+      fwd_first_cycle = cycle;
+    end
+  endfunction
+
+  function automatic void drive_script_beat();
+    tb_ibm_frame frame;
+    tg_beat_t beat;
+    if (!script_beat_frame.exists(cycle)) begin
+      return;
+    end
+    frame = script_beat_frame[cycle];
+    beat  = script_beat[cycle];
+    if (beat.hdr) begin
+      // SOF two cycles ahead of the header, on a time line that does not jump
+      frame.header_cycle = cycle;
+      frame.sof_cycle = CYCLE_W'(cycle + sof_offset - 2);
+      rx_sof_cycle = frame.sof_cycle;
+      if (frame.speed25 && !last_speed25) begin
+        rise_seen  = 1'b1;
+        rise_cycle = cycle;
+      end
+      last_speed25 = frame.speed25;
+      frame.rise_hold = rise_seen && (cycle - rise_cycle < RISE_HOLD);
+      frame.admitted = init_done && !in_reset &&
+          (int'(free_pages) >= (int'(cfg.mtu) + 16 + 255) / 256);
+      script_header_busy[frame.id] = stream_busy[BYPASS_STREAM];
+    end
+    rx_beat_valid = 1'b1;
+    rx_beat = beat;
+    frame.beats.push_back(beat);
+    frame.beat_cycle.push_back(cycle);
+    if (beat.eop) begin
+      frame.eop_cycle = cycle;
+    end
+  endfunction
+
+  // Cycles from a scripted frame's header to its end beat. Beats come one or
+  // two cycles apart, three in five cycles as at 25G.
+  function automatic int script_span(input int len, input int pace);
+    int span;
+    span = 0;
+    for (int index = 1; index <= (len + 15) / 16; index++) begin
+      span += ((index + pace) % 3 == 0) ? 1 : 2;
+    end
+    return span;
+  endfunction
+
+  function automatic void script_frame(input tb_ibm_frame frame, input int header, input int pace);
+    tg_beat_t beat;
+    int at;
+    int count;
+    frame.speed25 = cfg.speed;
+    frame.cut_through = cfg.cut_through;
+    frame.mtu = int'(cfg.mtu);
+    frame.has_early = 1'b0;
+    count = (frame.len + 15) / 16;
+    at = header;
+    beat = '0;
+    beat.hdr = 1'b1;
+    beat.nbytes = NBYTES_W'(LANES);
+    beat.data = {rnd(), rnd(), rnd(), rnd()};
+    beat.data[31:0] = frame.id;
+    script_beat_frame[at] = frame;
+    script_beat[at] = beat;
+    for (int index = 1; index <= count; index++) begin
+      at += ((index + pace) % 3 == 0) ? 1 : 2;
+      beat = '0;
+      beat.sop = (index == 1);
+      beat.eop = (index == count);
+      beat.nbytes = beat.eop ? NBYTES_W'(frame.len - 16 * (count - 1)) : NBYTES_W'(LANES);
+      beat.err = beat.eop && frame.bad;
+      beat.data = {rnd(), rnd(), rnd(), rnd()};
+      script_beat_frame[at] = frame;
+      script_beat[at] = beat;
+    end
+    script_last = max_int(script_last, at);
+  endfunction
+
+  function automatic void script_result(input tb_ibm_frame frame, input int at,
+                                        input bit final_result);
+    script_result_frame[at] = frame;
+    script_result_final[at] = final_result;
+    script_last = max_int(script_last, at);
+  endfunction
+
+  function automatic void script_clear();
+    script_beat_frame.delete();
+    script_beat.delete();
+    script_result_frame.delete();
+    script_result_final.delete();
+  endfunction
 
   // Egresses for which a good frame of this ingress, decided at least two
   // cycles ago, still has a copy in a queue. A busy read stream whose first
@@ -1321,6 +1443,155 @@ module tb_ibm_port #(
     end
   endtask
 
+  // A frame that took the fast path, a runt behind it and then a frame to
+  // another idle egress, at 25G. The runt is decided before the third
+  // frame's header, in its cycle or after it, when the runt has been closed.
+  // The third frame is decided once the bypass copies ahead of it have surely
+  // left, so it must take the fast path whichever bypass unit is still busy,
+  // and the first frame's copy must leave as it was decided.
+  int script_trials;
+  int script_busy_headers;
+  int script_runt_fast;
+  int script_runt_fast_at_header;
+
+  task automatic runt_between_trial(input int first_len, input int first_late, input int gap_before,
+                                    input int runt_len, input int gap_after, input int runt_offset,
+                                    input int pace);
+    localparam int FIRST_EGRESS = 3;
+    localparam int NEXT_EGRESS = 4;
+    localparam int RUNT_EGRESS = 5;
+    localparam int NEXT_LEN = 64;
+    tb_ibm_frame first;
+    tb_ibm_frame runt;
+    tb_ibm_frame next;
+    int first_header;
+    int first_end;
+    int first_result;
+    int first_done;
+    int runt_header;
+    int runt_end;
+    int runt_result;
+    int runt_done;
+    int next_header;
+    int next_result;
+
+    // Cycles of the script, and the latest cycle in which each bypass copy
+    // can leave: held beats drain one a cycle from the second cycle after
+    // the grant, and later beats pass straight on. The first frame is decided
+    // about its end, but no later than seven cycles after its header, as at
+    // cycle 8 of a frame at 25G.
+    first_header = cycle + 2;
+    first_end = first_header + script_span(first_len, pace);
+    first_result = first_end + first_late;
+    if (first_result > first_header + 7) begin
+      first_result = first_header + 7;
+    end
+    first_done = max_int(first_result + 1 + (first_len + 15) / 16 + 1, first_end + 2);
+    runt_header = max_int(first_end + gap_before, first_result + 1);
+    runt_end = runt_header + script_span(runt_len, pace);
+    next_header = runt_end + gap_after;
+    runt_result = next_header + runt_offset;
+    if (runt_result < runt_header + 2) begin
+      return;
+    end
+    runt_done = (runt_offset <= 0) ?
+        max_int(runt_result + 1 + (runt_len + 15) / 16 + 1, runt_end + 2) : 0;
+    next_result =
+        max_int(max_int(next_header + 3, runt_result + 1), max_int(first_done, runt_done) + 1);
+
+    first = new_frame(first_len, NUM_XPORTS'(1) << FIRST_EGRESS, 1'b0, 1'b0, 1'b0);
+    runt = new_frame(runt_len, NUM_XPORTS'(1) << RUNT_EGRESS, 1'b0, 1'b1, 1'b0);
+    next = new_frame(NEXT_LEN, NUM_XPORTS'(1) << NEXT_EGRESS, 1'b0, 1'b0, 1'b0);
+    script_clear();
+    script_last = cycle;
+    script_frame(first, first_header, pace);
+    script_frame(runt, runt_header, pace);
+    script_frame(next, next_header, pace);
+    script_result(first, first_result, 1'b1);
+    script_result(runt, runt_result, 1'b1);
+    script_result(next, next_result, 1'b1);
+    while (cycle <= script_last) begin
+      @(posedge clk);
+    end
+    drain(20);
+    script_clear();
+
+    script_trials++;
+    script_busy_headers += int'(script_header_busy[next.id]);
+    script_runt_fast += int'(runt.launched != '0);
+    script_runt_fast_at_header += int'(runt.launched != '0 && runt_result == next_header);
+    check(first.launched == (NUM_XPORTS'(1) << FIRST_EGRESS) && !first.rise_hold, $sformatf(
+          "frame %0d of %0d bytes decided at %0d launched %h, expected the fast path to %0d",
+          first.id,
+          first_len,
+          first_result,
+          first.launched,
+          FIRST_EGRESS
+          ));
+    check(next.launched == (NUM_XPORTS'(1) << NEXT_EGRESS) && !next.rise_hold, $sformatf(
+          "frame %0d (header %0d, decided %0d) launched %h, expected the fast path to %0d; frame %0d of %0d bytes ahead (header %0d, end %0d, decided %0d), runt %0d of %0d bytes (header %0d, end %0d, decided %0d, launched %h), bypass stream busy at the header %0d",
+          next.id,
+          next_header,
+          next_result,
+          next.launched,
+          NEXT_EGRESS,
+          first.id,
+          first_len,
+          first_header,
+          first_end,
+          first_result,
+          runt.id,
+          runt_len,
+          runt_header,
+          runt_end,
+          runt_result,
+          runt.launched,
+          script_header_busy[next.id]
+          ));
+  endtask
+
+  task automatic phase_runt_between();
+    int first_lens[3] = '{65, 80, 90};
+    int runt_lens [3] = '{4, 30, 60};
+    int pace;
+    setup_phase("runt_between_25g", 1'b1, 1'b1, 300);
+    begin_counts();
+    percent_fast_keep = 100;
+    percent_room = 100;
+    egress_fast_map[3] = 1'b1;
+    egress_fast_map[4] = 1'b1;
+    egress_fast_map[5] = 1'b1;
+    script_trials = 0;
+    script_busy_headers = 0;
+    script_runt_fast = 0;
+    script_runt_fast_at_header = 0;
+    pace = 0;
+    scripted = 1'b1;
+    foreach (first_lens[first_index]) begin
+      for (int first_late = 0; first_late <= 1; first_late++) begin
+        for (int gap_before = 1; gap_before <= 2; gap_before++) begin
+          foreach (runt_lens[runt_index]) begin
+            for (int gap_after = 1; gap_after <= 3; gap_after++) begin
+              for (int runt_offset = -3; runt_offset <= 2; runt_offset++) begin
+                runt_between_trial(first_lens[first_index], first_late, gap_before,
+                                   runt_lens[runt_index], gap_after, runt_offset, pace);
+                pace = (pace + 1) % 3;
+              end
+            end
+          end
+        end
+      end
+    end
+    scripted = 1'b0;
+    end_phase();
+    $display(
+        "tb_ibm: port %0d phase %s: %0d trials, %0d headers with the bypass stream busy, %0d runts on the fast path (%0d decided at the next header)",
+        DUT_PORT, phase_name, script_trials, script_busy_headers, script_runt_fast,
+        script_runt_fast_at_header);
+    check(script_busy_headers > 0,
+          "no header behind a runt found the bypass stream busy: the case did not arise");
+  endtask
+
   // Copies queued for an egress before a short stop stay counted after its
   // restart and hold its busy bit until the last one is dropped. The egress
   // is held back by the arbiter so that its unicast copies wait in the VOQ,
@@ -1792,6 +2063,7 @@ module tb_ibm_port #(
     stop_at_end = 1'b0;
     stop_length = 40;
     disturb = 1'b0;
+    scripted = 1'b0;
     for (int port = 0; port < NUM_XPORTS; port++) begin
       disable_until[port] = 0;
       disable_last_end[port] = -1;
@@ -1834,6 +2106,7 @@ module tb_ibm_port #(
       phase_jumbo_admission(PAGES - NEED_JUMBO + 1);
       phase_jumbo_bypass(8);
       phase_late_result(40);
+      phase_runt_between();
       phase_cpu_limit(20);
       phase_stale_busy(10, 6);
       phase_stop_after_fast(5, 0);
