@@ -463,19 +463,44 @@ streams, and stream 3 is kept for the bypass, so a fast-path grant never waits
 for a read to end. An ingress reading three stored copies to 10G egresses still
 sends a frame to an idle egress at its launch cycle. The bypass beats always go
 first, and the words that arrived before the grant wait in an eight-beat
-holding FIFO. Each ingress has two bypass units that take alternate frames. At
-25G the lookup result of a 64-byte frame appears only after its last beat, and
-the next frame's header can arrive a cycle later, while the first unit still
-waits for its grant or drains its holding FIFO. With one unit that second frame
-would miss the fast path and leave 7 to 13 cycles late. Both units send on
-stream 3, and they never hold it at once. A unit sends its last beat within a
-few cycles of the frame's end at the receive pins, and the next frame is
-decided no earlier than seven cycles after its own /S/. The writer asks for the
-fast path only while neither unit holds the stream, or in the cycle in which
-the unit that holds it sends its decided end beat, and the arbiter likewise
-takes the release of that beat as a free stream. A granted unit sends nothing
-before the second cycle after its grant, so the two frames never mix. Had they
-met sooner, the later frame would be read from the buffer.
+holding FIFO. Each ingress has two bypass units, and a header normally takes
+the one that the frame ahead of it does not hold. At 25G the lookup result of
+a 64-byte frame appears only after its last beat, and the next frame's header
+can arrive a cycle later, while the first unit still waits for its grant or
+drains its holding FIFO. With one unit that second frame would miss the fast
+path and leave 7 to 13 cycles late. Both units send on stream 3, and they never
+hold it at once. A unit sends its last beat within a few cycles of the frame's
+end at the receive pins, and the next frame is decided no earlier than seven
+cycles after its own /S/. The writer asks for the fast path only while neither
+unit holds the stream, or in the cycle in which the unit that holds it sends
+its decided end beat, and the arbiter likewise takes the release of that beat
+as a free stream. A granted unit sends nothing before the second cycle after
+its grant, so the two frames never mix. Had they met sooner, the later frame
+would be read from the buffer.
+
+The unit that the frame ahead does not hold can still be sending the frame two
+before. For example, a 65-byte frame A at 25G is decided about its end, and
+its six beats then drain from the holding FIFO for six cycles, in which a
+30-byte runt R and the header of the next frame B can both arrive. A unit is
+free for a header while it is idle or collecting, and also in the cycle in
+which its decided end beat drains from the holding FIFO. When the other unit
+is not free, B's header takes R's unit, as long as R does not ask for the fast
+path in that cycle. R has then either been decided without the fast path, or
+has no result yet, and a frame whose next header comes before its final result
+has ended bad, so R is closed without a fast path (see below). If R does ask
+in B's header cycle, the stream was free or being released by a decided end
+beat from a holding FIFO, and either way A's unit is free. Every header
+therefore finds a unit. The fast request comes late in the cycle, so it feeds
+only the unit choice registers and the holding FIFO, never the request pin or
+the stream release. ``tg_ibm`` keeps which unit holds the frame being received
+and which holds the closed frame before it, if any. A closed frame whose unit
+was taken has no copy in flight, so its final decision goes to no unit and
+cannot reach the stomp map of the frame that unit still sends. In
+``tg_ibm_chk``, ``a_header_finds_unit`` asserts that every header finds a
+unit, ``a_fast_grant_unit_waits`` that every fast grant finds the unit that
+asked still waiting for it, and ``a_current_decide_own`` and
+``a_previous_decide_own`` that each decision reaches only the unit of its own
+frame.
 
 A runt, or a frame cut short by a code error or a port stop, can end before
 its own lookup result, and then the next frame's header comes first. The

@@ -34,6 +34,13 @@ module tg_ibm_chk
     input logic start_valid,
     input logic [STREAM_W-1:0] start_stream,
     input logic [1:0] bypass_unit_valid,
+    // Bypass units: header taken, fast request, grant awaited, decisions
+    input logic [1:0] bypass_header_unit,
+    input logic [1:0] bypass_unit_start,
+    input logic [1:0] bypass_unit_asked,
+    input logic [1:0] bypass_unit_waiting,
+    input logic [1:0] bypass_current_decide,
+    input logic [1:0] bypass_previous_decide,
     input logic start_empty,
     input logic [PAGE_W-1:0] start_frame,
     input logic [NUM_XPORTS-1:0] start_map,
@@ -390,9 +397,59 @@ module tg_ibm_chk
   a_release_whole :
   assert property (@(posedge clk) disable iff (!rst_n) &release_whole);
 
-  // The two bypass units take alternate frames and never share a cycle
+  // The two bypass units never send in the same cycle
   a_bypass_units_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(&bypass_unit_valid));
+
+  // Every header finds a bypass unit that is free to take it
+  a_header_finds_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rx_beat_valid && rx_beat_hdr) || (bypass_header_unit != '0));
+
+  // A fast grant finds the unit that asked for it still waiting, so a header
+  // never takes a unit whose frame has a grant on its way
+  logic [1:0] asked_unit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asked_unit_q <= '0;
+    end else begin
+      asked_unit_q <= bypass_unit_asked;
+    end
+  end
+  a_asking_unit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bypass_unit_asked & bypass_unit_start) == '0);
+  a_fast_grant_unit_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(grant_valid && grant_fast) ||
+      ((asked_unit_q != '0) && ((asked_unit_q & ~bypass_unit_waiting) == '0)));
+
+  // Each decision reaches only the unit holding its frame. A unit notes the
+  // number of the frame whose header it took, the current frame is the last
+  // one numbered and the closed frame the one before.
+  logic [SEQ_W-1:0] unit_seq_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_seq_q[0] <= '0;
+      unit_seq_q[1] <= '0;
+    end else begin
+      for (int unit = 0; unit < 2; unit++) begin
+        if (bypass_unit_start[unit]) begin
+          unit_seq_q[unit] <= header_seq_q + SEQ_W'(1);
+        end
+      end
+    end
+  end
+  for (genvar unit = 0; unit < 2; unit++) begin : g_unit
+    a_current_decide_own :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !bypass_current_decide[unit] || (unit_seq_q[unit] == header_seq_q));
+    a_previous_decide_own :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !bypass_previous_decide[unit] || (unit_seq_q[unit] == header_seq_q - SEQ_W'(1)));
+  end
 
 endmodule
 
@@ -414,6 +471,12 @@ bind tg_ibm tg_ibm_chk u_ibm_chk (
     .enqueue_frame(enqueue.frame),
     .enqueue_class(enqueue.mc_class),
     .bypass_unit_valid(unit_out_valid),
+    .bypass_header_unit(header_unit),
+    .bypass_unit_start({g_bypass[1].u_bypass.rx_start, g_bypass[0].u_bypass.rx_start}),
+    .bypass_unit_asked(current_unit_q & {2{bypass_req}}),
+    .bypass_unit_waiting({g_bypass[1].u_bypass.grant_wait, g_bypass[0].u_bypass.grant_wait}),
+    .bypass_current_decide(current_unit_q & {2{bypass_decide}}),
+    .bypass_previous_decide(previous_unit_q & {2{bypass_previous_decide}}),
     .fast_req_valid(ibm_arb_fast_req.valid),
     .fast_req_class(ibm_arb_fast_req.mc_class),
     .fast_previous(u_writer.previous_fast_pending_q),

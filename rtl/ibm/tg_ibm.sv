@@ -220,16 +220,25 @@ module tg_ibm
       .decision_stomp_map(decision_stomp_map)
   );
 
-  // Two bypass units take alternate frames. At 25G the final result of a
-  // 64-byte frame comes after its last beat, so the next header can arrive
-  // while the previous frame still waits for its grant or drains its holding
-  // FIFO. The frame that drains is done before the next one can be granted,
-  // so both units send on the one stream number kept for the bypass.
+  // Two bypass units. At 25G the final result of a 64-byte frame comes after
+  // its last beat, so the next header can arrive while the frame ahead still
+  // waits for its grant or drains its holding FIFO. A header therefore takes
+  // the unit that the frame being received does not hold. When that unit is
+  // still sending the frame two before, the header takes the current frame's
+  // unit instead, unless the current frame asks for the fast path in this
+  // cycle. That frame has then been decided without the fast path, or has
+  // ended bad before its decision and gets none. Both units send on the one
+  // stream kept for the bypass and never hold it at once.
   localparam int unsigned BYPASSES = 2;
+  localparam bit COLLECT = (PORT != CPU_PORT);
 
   logic rx_header_beat;
-  logic bypass_select_q;
-  logic bypass_target;
+  // Units holding the frame being received and the frame closed before it
+  logic [BYPASSES-1:0] current_unit_q;
+  logic [BYPASSES-1:0] previous_unit_q;
+  logic [BYPASSES-1:0] unit_free;
+  logic [BYPASSES-1:0] unit_takable;
+  logic [BYPASSES-1:0] header_unit;
   logic [BYPASSES-1:0] unit_collecting;
   logic [BYPASSES-1:0] unit_active;
   logic [BYPASSES-1:0] unit_ending;
@@ -237,36 +246,50 @@ module tg_ibm
   tg_xin_t unit_out[BYPASSES];
 
   assign rx_header_beat = rx_beat_valid && rx_beat.hdr;
-  assign bypass_target  = rx_header_beat ? !bypass_select_q : bypass_select_q;
 
-  always_ff @(posedge clk or negedge unit_rst_n) begin
-    if (!unit_rst_n) begin
-      bypass_select_q <= 1'b0;
-    end else if (rx_header_beat) begin
-      bypass_select_q <= !bypass_select_q;
+  // A fast request keeps the current frame's unit. The request is late in the
+  // cycle, so it reaches only the unit registers and never the request pin.
+  assign unit_takable   = unit_free & ~(bypass_req ? current_unit_q : '0);
+
+  always_comb begin
+    header_unit = unit_takable & current_unit_q;
+    for (int unit = BYPASSES - 1; unit >= 0; unit--) begin
+      if (unit_takable[unit] && !current_unit_q[unit]) begin
+        header_unit = BYPASSES'(1) << unit;
+      end
     end
   end
 
-  // The writer's requests and decisions are for the frame of the selected
-  // unit, also in the cycle a new header arrives. The final decision of a
-  // frame closed before it goes to the other unit, which collected it.
+  // A frame whose unit the next header takes keeps none, and its final
+  // decision then goes to no unit
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      current_unit_q  <= '0;
+      previous_unit_q <= '0;
+    end else if (rx_header_beat) begin
+      current_unit_q  <= COLLECT ? header_unit : '0;
+      previous_unit_q <= current_unit_q & ~header_unit;
+    end
+  end
+
+  // The writer's requests and decisions are for the current frame, also in
+  // the cycle a new header arrives
   for (genvar unit = 0; unit < BYPASSES; unit++) begin : g_bypass
-    logic selected;
-
-    assign selected = (bypass_select_q == 1'(unit));
-
     tg_ibm_bypass u_bypass (
         .clk(clk),
         .rst_n(unit_rst_n),
-        .rx_beat_valid(rx_beat_valid && (bypass_target == 1'(unit))),
+        .rx_beat_valid(rx_beat_valid && current_unit_q[unit]),
         .rx_beat(rx_beat),
-        .collect_enable(PORT != CPU_PORT),
-        .bypass_req(bypass_req && selected),
-        .bypass_abandon(bypass_abandon && selected),
+        .rx_header_take(rx_header_beat && header_unit[unit]),
+        .collect_enable(COLLECT),
+        .bypass_req(bypass_req && current_unit_q[unit]),
+        .bypass_abandon(bypass_abandon && current_unit_q[unit]),
         .bypass_meta(bypass_meta),
         .fast_grant_valid(arb_ibm_grant.valid && arb_ibm_grant.fast),
-        .bypass_decide(selected ? bypass_decide : bypass_previous_decide),
-        .bypass_stomp(selected ? bypass_stomp : bypass_previous_stomp),
+        .bypass_decide((bypass_decide && current_unit_q[unit]) ||
+                       (bypass_previous_decide && previous_unit_q[unit])),
+        .bypass_stomp(current_unit_q[unit] ? bypass_stomp : bypass_previous_stomp),
+        .bypass_free(unit_free[unit]),
         .bypass_collecting(unit_collecting[unit]),
         .bypass_active(unit_active[unit]),
         .bypass_ending(unit_ending[unit]),
@@ -275,7 +298,7 @@ module tg_ibm
     );
   end
 
-  assign bypass_collecting = unit_collecting[bypass_select_q];
+  assign bypass_collecting = |(unit_collecting & current_unit_q);
   assign bypass_active = |unit_active;
   assign bypass_ending = |unit_ending;
   assign bypass_out_valid = |unit_out_valid;

@@ -1,8 +1,8 @@
-// Cut-through bypass of one ingress. From every header beat we collect the
-// frame's beats in a short holding FIFO until the fast-path answer is known.
-// Once granted, held beats drain ahead of everything else and later beats
-// pass straight through. The end beat waits for the final decision so that
-// it can carry the stomp map.
+// One cut-through bypass unit of an ingress. From a header beat that it is
+// given we collect the frame's beats in a short holding FIFO until the
+// fast-path answer is known. Once granted, held beats drain ahead of
+// everything else and later beats pass straight through. The end beat waits
+// for the final decision so that it can carry the stomp map.
 module tg_ibm_bypass
   import tg_pkg::*;
   import tg_ibm_pkg::*;
@@ -12,6 +12,8 @@ module tg_ibm_bypass
 
     input logic rx_beat_valid,
     input tg_beat_t rx_beat,
+    // Take the header beat on rx_beat as the start of a new frame
+    input logic rx_header_take,
     input logic collect_enable,
 
     // Fast-path request
@@ -24,6 +26,7 @@ module tg_ibm_bypass
     input logic bypass_decide,
     input logic [NUM_XPORTS-1:0] bypass_stomp,
 
+    output logic bypass_free,
     output logic bypass_collecting,
     output logic bypass_active,
     output logic bypass_ending,
@@ -58,13 +61,17 @@ module tg_ibm_bypass
 
   logic rx_frame_beat;
   logic rx_start;
+  logic grant_wait;
   logic direct;
   logic source_valid;
   tg_beat_t source_beat;
   logic end_held;
 
-  assign rx_start = rx_beat_valid && rx_beat.hdr && collect_enable &&
-      ((state_q == BYPASS_IDLE) || (state_q == BYPASS_COLLECT));
+  // A unit can take the next header while it is idle or collecting, and also
+  // in the cycle in which its decided end beat drains from the holding FIFO
+  assign bypass_free = (state_q == BYPASS_IDLE) || (state_q == BYPASS_COLLECT) || bypass_ending;
+  assign rx_start = rx_header_take && collect_enable && bypass_free;
+  assign grant_wait = (state_q == BYPASS_WAIT_GRANT);
   assign rx_frame_beat = rx_beat_valid && !rx_beat.hdr && !eop_in_q && (state_q != BYPASS_IDLE);
 
   // Output source
@@ -87,7 +94,7 @@ module tg_ibm_bypass
 
   // Holding FIFO
   assign hold_flush = rx_start || ((state_q == BYPASS_COLLECT) && bypass_abandon) ||
-      ((state_q == BYPASS_WAIT_GRANT) && !fast_grant_valid);
+      (grant_wait && !fast_grant_valid);
   assign hold_push = rx_start ||
       (rx_frame_beat && !(direct && bypass_out_valid) && (!hold_full || hold_pop));
   assign hold_pop = (state_q == BYPASS_ACTIVE) && !hold_empty && bypass_out_valid;
