@@ -870,13 +870,21 @@ module tb_ibm_port #(
     end
   endfunction
 
-  // Cycles from a scripted frame's header to its end beat. Beats come one or
-  // two cycles apart, three in five cycles as at 25G.
+  // Cycles from one beat of a scripted frame to the next: at 25G one or two,
+  // three beats in five cycles, and at 10G four or five, eight in 33 cycles
+  function automatic int script_step(input int index, input int pace);
+    if (cfg.speed == SPEED_25G) begin
+      return ((index + pace) % 3 == 0) ? 1 : 2;
+    end
+    return ((index + pace) % 8 == 0) ? 5 : 4;
+  endfunction
+
+  // Cycles from a scripted frame's header to its end beat
   function automatic int script_span(input int len, input int pace);
     int span;
     span = 0;
     for (int index = 1; index <= (len + 15) / 16; index++) begin
-      span += ((index + pace) % 3 == 0) ? 1 : 2;
+      span += script_step(index, pace);
     end
     return span;
   endfunction
@@ -888,7 +896,11 @@ module tb_ibm_port #(
     frame.speed25 = cfg.speed;
     frame.cut_through = cfg.cut_through;
     frame.mtu = int'(cfg.mtu);
-    frame.has_early = 1'b0;
+    frame.has_early = (cfg.speed == SPEED_10G);
+    if (frame.has_early) begin
+      frame.early_fwd.final_decision = 1'b0;
+      frame.early_fwd.port_map = frame.early_map;
+    end
     count = (frame.len + 15) / 16;
     at = header;
     beat = '0;
@@ -899,7 +911,7 @@ module tb_ibm_port #(
     script_beat_frame[at] = frame;
     script_beat[at] = beat;
     for (int index = 1; index <= count; index++) begin
-      at += ((index + pace) % 3 == 0) ? 1 : 2;
+      at += script_step(index, pace);
       beat = '0;
       beat.sop = (index == 1);
       beat.eop = (index == count);
@@ -1592,6 +1604,156 @@ module tb_ibm_port #(
           "no header behind a runt found the bypass stream busy: the case did not arise");
   endtask
 
+  // The same at 10G, where the frame ahead is a short bad frame that took
+  // the fast path on its early result to two egresses, one of which its
+  // final result drops. The runt's header closes it, its final result comes
+  // up to the next frame's header and stomps that copy, and its copies end
+  // bad. The runt is decided after that result, before the next header or
+  // after it, and may take the fast path too. The next frame must take the
+  // fast path once the copies ahead have surely left.
+  task automatic runt_between_trial_10g(
+      input int first_len, input int gap_before, input int runt_len, input int gap_after,
+      input int first_offset, input int runt_offset, input int pace);
+    localparam int FIRST_EGRESS = 3;
+    localparam int STOMP_EGRESS = 6;
+    localparam int NEXT_EGRESS = 4;
+    localparam int RUNT_EGRESS = 5;
+    localparam int NEXT_LEN = 64;
+    tb_ibm_frame first;
+    tb_ibm_frame runt;
+    tb_ibm_frame next;
+    int first_header;
+    int first_early;
+    int first_end;
+    int first_final;
+    int first_done;
+    int runt_header;
+    int runt_early;
+    int runt_end;
+    int runt_final;
+    int runt_done;
+    int next_header;
+    int next_early;
+
+    first_header = cycle + 2;
+    first_early = first_header + 2;
+    first_end = first_header + script_span(first_len, pace);
+    runt_header = first_end + gap_before;
+    runt_end = runt_header + script_span(runt_len, pace);
+    next_header = runt_end + gap_after;
+    first_final = next_header + first_offset;
+    runt_early = next_header + runt_offset;
+    runt_final = runt_early + 1;
+    // The first frame is closed by the runt's header, and each result
+    // follows the results ahead and its own header
+    if (first_final <= runt_header || runt_early <= first_final) begin
+      return;
+    end
+    if (runt_early < runt_header + 2) begin
+      return;
+    end
+
+    // An end beat waits for its final result, and held beats drain one a
+    // cycle from the second cycle after the grant
+    first_done = max_int(first_early + 1 + (first_len + 15) / 16 + 1, first_final + 1);
+    runt_done = max_int(runt_early + 1 + (runt_len + 15) / 16 + 1, runt_final + 1);
+    next_early =
+        max_int(max_int(next_header + 2, runt_final + 1), max_int(first_done, runt_done) + 1);
+
+    first = new_frame(first_len, NUM_XPORTS'(1) << FIRST_EGRESS, 1'b0, 1'b1, 1'b0);
+    first.early_map = first.final_map | (NUM_XPORTS'(1) << STOMP_EGRESS);
+    runt = new_frame(runt_len, NUM_XPORTS'(1) << RUNT_EGRESS, 1'b0, 1'b1, 1'b0);
+    next = new_frame(NEXT_LEN, NUM_XPORTS'(1) << NEXT_EGRESS, 1'b0, 1'b0, 1'b0);
+    script_clear();
+    script_last = cycle;
+    script_frame(first, first_header, pace);
+    script_frame(runt, runt_header, pace);
+    script_frame(next, next_header, pace);
+    script_result(first, first_early, 1'b0);
+    script_result(first, first_final, 1'b1);
+    script_result(runt, runt_early, 1'b0);
+    script_result(runt, runt_final, 1'b1);
+    script_result(next, next_early, 1'b0);
+    script_result(next, next_early + 1, 1'b1);
+    while (cycle <= script_last) begin
+      @(posedge clk);
+    end
+    drain(20);
+    script_clear();
+
+    script_trials++;
+    script_busy_headers += int'(script_header_busy[next.id]);
+    script_runt_fast += int'(runt.launched != '0);
+    check(first.launched == first.early_map && !first.rise_hold, $sformatf(
+          "frame %0d of %0d bytes launched %h, expected the fast path to %h",
+          first.id,
+          first_len,
+          first.launched,
+          first.early_map
+          ));
+    check(next.launched == (NUM_XPORTS'(1) << NEXT_EGRESS) && !next.rise_hold, $sformatf(
+          "frame %0d (header %0d, early result %0d) launched %h, expected the fast path to %0d; frame %0d of %0d bytes ahead (header %0d, end %0d, final result %0d), runt %0d of %0d bytes (header %0d, end %0d, results %0d and %0d, launched %h)",
+          next.id,
+          next_header,
+          next_early,
+          next.launched,
+          NEXT_EGRESS,
+          first.id,
+          first_len,
+          first_header,
+          first_end,
+          first_final,
+          runt.id,
+          runt_len,
+          runt_header,
+          runt_end,
+          runt_early,
+          runt_final,
+          runt.launched
+          ));
+  endtask
+
+  task automatic phase_runt_between_10g();
+    int first_lens[2] = '{20, 40};
+    int runt_lens [2] = '{4, 30};
+    int pace;
+    setup_phase("runt_between_10g", 1'b0, 1'b1, 300);
+    begin_counts();
+    percent_fast_keep = 100;
+    percent_room = 100;
+    egress_fast_map[3] = 1'b0;
+    egress_fast_map[4] = 1'b0;
+    egress_fast_map[5] = 1'b0;
+    egress_fast_map[6] = 1'b0;
+    script_trials = 0;
+    script_busy_headers = 0;
+    script_runt_fast = 0;
+    pace = 0;
+    scripted = 1'b1;
+    foreach (first_lens[first_index]) begin
+      for (int gap_before = 1; gap_before <= 4; gap_before += 3) begin
+        foreach (runt_lens[runt_index]) begin
+          for (int gap_after = 1; gap_after <= 4; gap_after += 3) begin
+            for (int first_offset = -3; first_offset <= 0; first_offset++) begin
+              for (int runt_offset = -2; runt_offset <= 2; runt_offset++) begin
+                runt_between_trial_10g(first_lens[first_index], gap_before, runt_lens[runt_index],
+                                       gap_after, first_offset, runt_offset, pace);
+                pace = (pace + 1) % 8;
+              end
+            end
+          end
+        end
+      end
+    end
+    scripted = 1'b0;
+    end_phase();
+    $display(
+        "tb_ibm: port %0d phase %s: %0d trials, %0d headers with the bypass stream busy, %0d runts on the fast path",
+        DUT_PORT, phase_name, script_trials, script_busy_headers, script_runt_fast);
+    check(script_busy_headers > 0,
+          "no header behind a runt found the bypass stream busy: the case did not arise");
+  endtask
+
   // Copies queued for an egress before a short stop stay counted after its
   // restart and hold its busy bit until the last one is dropped. The egress
   // is held back by the arbiter so that its unicast copies wait in the VOQ,
@@ -2097,6 +2259,7 @@ module tb_ibm_port #(
     end else begin
       phase_random("random_25g", 1'b1, 1'b1, 500, 1'b0, 60);
       phase_random("random_10g", 1'b0, 1'b1, 400, 1'b0, 60);
+      phase_runt_between_10g();
       phase_random("store_forward_10g", 1'b0, 1'b0, 200, 1'b0, 60);
       phase_random("mtu_4000_25g", 1'b1, 1'b1, 120, 1'b0, 60, 4000);
       phase_random("mtu_9216_10g", 1'b0, 1'b1, 60, 1'b0, 60, MTU_MAX);
