@@ -498,9 +498,8 @@ was taken has no copy in flight, so its final decision goes to no unit and
 cannot reach the stomp map of the frame that unit still sends. In
 ``tg_ibm_chk``, ``a_header_finds_unit`` asserts that every header finds a
 unit, ``a_fast_grant_unit_waits`` that every fast grant finds the unit that
-asked still waiting for it, and ``a_current_decide_own`` and
-``a_previous_decide_own`` that each decision reaches only the unit of its own
-frame.
+asked still waiting for it, and ``a_decide_own_unit`` that each decision
+reaches exactly the unit that holds its frame.
 
 A runt, or a frame cut short by a code error or a port stop, can end before
 its own lookup result, and then the next frame's header comes first. The

@@ -34,13 +34,18 @@ module tg_ibm_chk
     input logic start_valid,
     input logic [STREAM_W-1:0] start_stream,
     input logic [1:0] bypass_unit_valid,
-    // Bypass units: header taken, fast request, grant awaited, decisions
+    // Bypass units: header taken, fast request, grant awaited, and the
+    // decisions of the current and the closed frame and what each unit gets
     input logic [1:0] bypass_header_unit,
     input logic [1:0] bypass_unit_start,
     input logic [1:0] bypass_unit_asked,
     input logic [1:0] bypass_unit_waiting,
-    input logic [1:0] bypass_current_decide,
-    input logic [1:0] bypass_previous_decide,
+    input logic bypass_decide,
+    input logic [NUM_XPORTS-1:0] bypass_stomp,
+    input logic bypass_previous_decide,
+    input logic [NUM_XPORTS-1:0] bypass_previous_stomp,
+    input logic [1:0] bypass_unit_decide,
+    input logic [1:0][NUM_XPORTS-1:0] bypass_unit_stomp,
     input logic start_empty,
     input logic [PAGE_W-1:0] start_frame,
     input logic [NUM_XPORTS-1:0] start_map,
@@ -406,8 +411,41 @@ module tg_ibm_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !(rx_beat_valid && rx_beat_hdr) || (bypass_header_unit != '0));
 
-  // A fast grant finds the unit that asked for it still waiting, so a header
-  // never takes a unit whose frame has a grant on its way
+  // Frame numbers of the bypass units. A unit notes the number of the frame
+  // whose header it takes. The current frame is the last one numbered and
+  // the closed frame the one before.
+  logic [SEQ_W-1:0] unit_seq_q[2];
+  logic [1:0] unit_seq_valid_q;
+  logic [1:0] unit_current;
+  logic [1:0] unit_previous;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_seq_q[0] <= '0;
+      unit_seq_q[1] <= '0;
+      unit_seq_valid_q <= '0;
+    end else begin
+      for (int unit = 0; unit < 2; unit++) begin
+        if (bypass_unit_start[unit]) begin
+          unit_seq_q[unit] <= header_seq_q + SEQ_W'(1);
+          unit_seq_valid_q[unit] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unit = 0; unit < 2; unit++) begin
+      unit_current[unit] = unit_seq_valid_q[unit] && (unit_seq_q[unit] == header_seq_q);
+      unit_previous[unit] = unit_seq_valid_q[unit] &&
+          (unit_seq_q[unit] == header_seq_q - SEQ_W'(1));
+    end
+  end
+
+  // Only the unit of the current frame asks for the fast path, with the
+  // request itself, and a header never takes it in that cycle. The grant
+  // then finds that unit still waiting for it, so the arbiter never launches
+  // a copy that no unit sends.
   logic [1:0] asked_unit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -417,6 +455,9 @@ module tg_ibm_chk
       asked_unit_q <= bypass_unit_asked;
     end
   end
+  a_asking_unit_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bypass_unit_asked == '0) || (fast_req_valid && ((bypass_unit_asked & ~unit_current) == '0)));
   a_asking_unit_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       (bypass_unit_asked & bypass_unit_start) == '0);
@@ -425,30 +466,18 @@ module tg_ibm_chk
       !(grant_valid && grant_fast) ||
       ((asked_unit_q != '0) && ((asked_unit_q & ~bypass_unit_waiting) == '0)));
 
-  // Each decision reaches only the unit holding its frame. A unit notes the
-  // number of the frame whose header it took, the current frame is the last
-  // one numbered and the closed frame the one before.
-  logic [SEQ_W-1:0] unit_seq_q[2];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unit_seq_q[0] <= '0;
-      unit_seq_q[1] <= '0;
-    end else begin
-      for (int unit = 0; unit < 2; unit++) begin
-        if (bypass_unit_start[unit]) begin
-          unit_seq_q[unit] <= header_seq_q + SEQ_W'(1);
-        end
-      end
-    end
-  end
+  // Each decision reaches exactly the unit that holds its frame, if any, with
+  // its own stomp map. A closed frame whose unit the next header took gets
+  // its decision at no unit.
   for (genvar unit = 0; unit < 2; unit++) begin : g_unit
-    a_current_decide_own :
+    a_decide_own_unit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !bypass_current_decide[unit] || (unit_seq_q[unit] == header_seq_q));
-    a_previous_decide_own :
+        bypass_unit_decide[unit] == ((bypass_decide && unit_current[unit]) ||
+        (bypass_previous_decide && unit_previous[unit])));
+    a_decide_own_stomp :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !bypass_previous_decide[unit] || (unit_seq_q[unit] == header_seq_q - SEQ_W'(1)));
+        !bypass_unit_decide[unit] ||
+        (bypass_unit_stomp[unit] == (unit_current[unit] ? bypass_stomp : bypass_previous_stomp)));
   end
 
 endmodule
@@ -473,10 +502,14 @@ bind tg_ibm tg_ibm_chk u_ibm_chk (
     .bypass_unit_valid(unit_out_valid),
     .bypass_header_unit(header_unit),
     .bypass_unit_start({g_bypass[1].u_bypass.rx_start, g_bypass[0].u_bypass.rx_start}),
-    .bypass_unit_asked(current_unit_q & {2{bypass_req}}),
+    .bypass_unit_asked({g_bypass[1].u_bypass.bypass_req, g_bypass[0].u_bypass.bypass_req}),
     .bypass_unit_waiting({g_bypass[1].u_bypass.grant_wait, g_bypass[0].u_bypass.grant_wait}),
-    .bypass_current_decide(current_unit_q & {2{bypass_decide}}),
-    .bypass_previous_decide(previous_unit_q & {2{bypass_previous_decide}}),
+    .bypass_decide(bypass_decide),
+    .bypass_stomp(bypass_stomp),
+    .bypass_previous_decide(bypass_previous_decide),
+    .bypass_previous_stomp(bypass_previous_stomp),
+    .bypass_unit_decide({g_bypass[1].u_bypass.bypass_decide, g_bypass[0].u_bypass.bypass_decide}),
+    .bypass_unit_stomp({g_bypass[1].u_bypass.bypass_stomp, g_bypass[0].u_bypass.bypass_stomp}),
     .fast_req_valid(ibm_arb_fast_req.valid),
     .fast_req_class(ibm_arb_fast_req.mc_class),
     .fast_previous(u_writer.previous_fast_pending_q),
