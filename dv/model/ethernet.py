@@ -89,7 +89,7 @@ class Parsed:
 
     @property
     def multicast(self):
-        return bool(self.da[0] & 1)
+        return bool(self.da[:1]) and bool(self.da[0] & 1)
 
     @property
     def broadcast(self):

@@ -604,8 +604,9 @@ class Expected:
         if self.cut_by_stop(record["port"], sof, eof):
             record = dict(record, code_error=0)
         if record["code_error"] == START_INSIDE:
-            # A /S/ in place of /T/ is a code error at the frame's last byte
-            record = dict(record, code_error=len(record["data"]) // 2 - 1)
+            # A /S/ in place of /T/ is a code error at the frame's last byte, or at its first
+            # when no byte came before the /S/
+            record = dict(record, code_error=max(len(record["data"]) // 2 - 1, 0))
         window = [done for done, first, last in self.table_windows if first <= sof <= last]
         model = copying.deepcopy(self.switch) if window else None
         straddled = [(old, new) for done, old, new in self.forward_changes

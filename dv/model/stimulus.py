@@ -185,8 +185,10 @@ class Stimulus:
                 lines.append(f"pps {command[1]} {command[2]} {command[3]}")
         for frame in self.frames:
             length = len(frame["data"]) // 2
+            # A frame ended by /S/ right after its SFD has no bytes, and its empty hex string
+            # is written as a single character that the testbench reads as no bytes
             lines.append("frame {id} {port} {epoch} {cycle} {lane} {code_error} ".format(**frame)
-                         + f"{length} {frame['data']}")
+                         + f"{length} {frame['data'] or '-'}")
         for inject in self.injects:
             length = len(inject["beats"]) // 2
             lines.append("inject {id} {epoch} {cycle} ".format(**inject)

@@ -511,7 +511,7 @@ class Switch:
             port_map = members
             if self.forward_bit(4):
                 port_map |= 1 << self.cpu
-        elif da[0] & 1:
+        elif da[:1] and da[0] & 1:
             # Every group of the VID behind this MAC address, since the IPv4 header is unseen
             port_map = 0
             low_bits = int.from_bytes(da[3:], "big") & 0x7FFFFF
@@ -544,8 +544,9 @@ class Switch:
         else:
             body, orig_fcs = frame[:-4], frame[-4:]
 
-        # One reason per frame, code error first
-        if 0 <= code_error < min(len(frame), mtu):
+        # One reason per frame, code error first. A /S/ right after the SFD ends a frame of no
+        # bytes, which is still a code error.
+        if 0 <= code_error < max(min(len(frame), mtu), 1):
             return "code", body, orig_fcs
         if oversize:
             return "oversize", body, orig_fcs
