@@ -134,6 +134,8 @@ CASES += ("reset_release_cycle",)
 CASES += ("stop_after_fast_decision",)
 # Ingress stops across the decision of each frame shape, at both speeds and in both modes
 CASES += ("stop_decision_sweep",)
+# Runs of frames that each last one receive word or two, each followed by good frames
+CASES += ("rx_one_word_runs",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
