@@ -618,6 +618,12 @@ class Switch:
         early_map = final_map
         if in_speed == tb.SPEED_10G:
             early_map = self.early_map(ingress, frame, decision)
+        # A frame ended by /S/ right after its SFD has no DA, so the interface leaves its map
+        # open: every member may get a stomped copy, and each such egress may be busy with it
+        open_map = not frame
+        if open_map:
+            members, _ = self.vlans.get(decision["vid"], (0, 0))
+            final_map = early_map = members & ~(1 << ingress)
         ptp_ok = eth.ptp_correctable(frame)
         verdict_early = False
         if self.verdict_before_decision and error is not None:
@@ -660,7 +666,14 @@ class Switch:
                                    and not rising and not rise_blocked)
             copy.decided = decided
             unsure = False
-            if not in_final and not fast:
+            if open_map:
+                # A bad frame never leaves from the buffer, so only a fast-path copy can be sent
+                if not (settings.cut and out.speed == in_speed and not rising
+                        and not rise_blocked):
+                    continue
+                unsure = True
+                fast = True
+            elif not in_final and not fast:
                 # Only a copy that the early decision launched can be stomped by the final one
                 if not (self.unsure_early_launch and settings.cut and out.speed == in_speed
                         and in_early and not rising and not rise_blocked):
