@@ -274,7 +274,6 @@ def check(tally, expected, log, matcher, scenario):
     cycle where the egress was idle."""
     runs = scenario["notes"]["runs"]
     sent_by = {(copy.frame_id, copy.egress): frame for copy, frame in matcher.matched}
-    origin = {id(frame): copy.frame_id for copy, frame in matcher.matched}
     tx_phase = {int(port): pcs["tx_phase"] for port, pcs in scenario["pcs"].items()}
     reads = list(counter_reads(log))
     totals = {}
@@ -345,19 +344,14 @@ def check(tally, expected, log, matcher, scenario):
                                    f"{seen[:6]}"):
                     continue
                 stats["whole"] += 1
-                busy = []
-                for other in log.tx:
-                    if other.port != egress or other is frame:
-                        continue
-                    # Copies of later frames, and captures the model cannot place that left
-                    # after this copy, have no part in its decision
-                    owner = origin.get(id(other))
-                    if (owner is not None and owner > ident) or (owner is None
-                                                                 and other.cycle > frame.cycle):
-                        continue
-                    tail = tail_taken(other, speed, tx_phase[egress])
-                    if tail > decided - 2:
-                        busy.append((owner, other.cycle, tail))
+                # Every capture on the egress before the launch cycle is a copy of an earlier
+                # frame. The stomped copies of frames without bytes are all alike, so they are
+                # judged by cycle, not by the frame the matcher gave them. No copy of an earlier
+                # frame can leave after the launch cycle, as the run's bad frames are never read
+                # from the buffer and the other good frames of the run go to other egresses.
+                busy = [other.cycle for other in log.tx
+                        if other.port == egress and other is not frame and other.cycle < launch
+                        and tail_taken(other, speed, tx_phase[egress]) > decided - 2]
                 if busy:
                     continue
                 stats["idle"] += 1
