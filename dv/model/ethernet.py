@@ -54,6 +54,8 @@ class Parsed:
         self.sa = bytes(frame[6:12])
         if len(frame) < 14:
             return
+        # A field that a runt ends before is as absent as one past the parse window
+        window = min(PARSE_WINDOW, len(frame))
         offset = 12
         ethertype = struct.unpack_from(">H", frame, offset)[0]
         if ethertype == TPID_VLAN and len(frame) >= 18:
@@ -65,11 +67,11 @@ class Parsed:
         self.l3 = offset + 2
 
         if ethertype == ETHERTYPE_PTP:
-            if self.l3 < PARSE_WINDOW:
+            if self.l3 < window:
                 self.ptp_offset = self.l3
                 self.ptp_event = (frame[self.l3] & 0x0F) in PTP_EVENT_TYPES
             return
-        if ethertype != ETHERTYPE_IPV4 or self.l3 + 20 > PARSE_WINDOW:
+        if ethertype != ETHERTYPE_IPV4 or self.l3 + 20 > window:
             return
         version_ihl = frame[self.l3]
         if version_ihl >> 4 != 4 or version_ihl & 0xF < 5:
@@ -80,10 +82,10 @@ class Parsed:
         l4 = self.l3 + 4 * (version_ihl & 0xF)
         if self.ip_proto == IP_PROTO_IGMP:
             self.igmp = True
-        elif self.ip_proto == IP_PROTO_UDP and l4 + 4 <= PARSE_WINDOW:
+        elif self.ip_proto == IP_PROTO_UDP and l4 + 4 <= window:
             self.udp_offset = l4
             self.udp_dport = struct.unpack_from(">H", frame, l4 + 2)[0]
-            if self.udp_dport == UDP_PORT_PTP_EVENT and l4 + 8 < PARSE_WINDOW:
+            if self.udp_dport == UDP_PORT_PTP_EVENT and l4 + 8 < window:
                 self.ptp_offset = l4 + 8
                 self.ptp_event = (frame[l4 + 8] & 0x0F) in PTP_EVENT_TYPES
 
