@@ -111,7 +111,7 @@ def word_frame_bytes(rng, ingress, kind, length, tag, address=None):
     head = packets.mac_bytes(address)
     if length < FULL_DA:
         head = bytes([NO_ENTRY_BYTE]) + head[1:]
-    return (head + rng.randbytes(16))[:length]
+    return (head + rng.randbytes(length))[:length]
 
 
 def egress_sets(rng, ingress, count):
