@@ -511,7 +511,7 @@ class Switch:
             port_map = members
             if self.forward_bit(4):
                 port_map |= 1 << self.cpu
-        elif da[0] & 1:
+        elif da[:1] and da[0] & 1:
             # Every group of the VID behind this MAC address, since the IPv4 header is unseen
             port_map = 0
             low_bits = int.from_bytes(da[3:], "big") & 0x7FFFFF
@@ -544,8 +544,9 @@ class Switch:
         else:
             body, orig_fcs = frame[:-4], frame[-4:]
 
-        # One reason per frame, code error first
-        if 0 <= code_error < min(len(frame), mtu):
+        # One reason per frame, code error first. A /S/ right after the SFD ends a frame of no
+        # bytes, which is still a code error.
+        if 0 <= code_error < max(min(len(frame), mtu), 1):
             return "code", body, orig_fcs
         if oversize:
             return "oversize", body, orig_fcs
@@ -617,6 +618,12 @@ class Switch:
         early_map = final_map
         if in_speed == tb.SPEED_10G:
             early_map = self.early_map(ingress, frame, decision)
+        # A frame ended by /S/ right after its SFD has no DA, so the interface leaves its map
+        # open: every member may get a stomped copy, and each such egress may be busy with it
+        open_map = not frame
+        if open_map:
+            members, _ = self.vlans.get(decision["vid"], (0, 0))
+            final_map = early_map = members & ~(1 << ingress)
         ptp_ok = eth.ptp_correctable(frame)
         verdict_early = False
         if self.verdict_before_decision and error is not None:
@@ -659,7 +666,14 @@ class Switch:
                                    and not rising and not rise_blocked)
             copy.decided = decided
             unsure = False
-            if not in_final and not fast:
+            if open_map:
+                # A bad frame never leaves from the buffer, so only a fast-path copy can be sent
+                if not (settings.cut and out.speed == in_speed and not rising
+                        and not rise_blocked):
+                    continue
+                unsure = True
+                fast = True
+            elif not in_final and not fast:
                 # Only a copy that the early decision launched can be stomped by the final one
                 if not (self.unsure_early_launch and settings.cut and out.speed == in_speed
                         and in_early and not rising and not rise_blocked):
