@@ -134,6 +134,8 @@ CASES += ("reset_release_cycle",)
 CASES += ("stop_after_fast_decision",)
 # Ingress stops across the decision of each frame shape, at both speeds and in both modes
 CASES += ("stop_decision_sweep",)
+# A frame to an idle egress behind a fast-path frame and a runt or cut frame of its ingress
+CASES += ("fastpath_after_runt",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
