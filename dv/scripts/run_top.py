@@ -136,6 +136,8 @@ CASES += ("stop_after_fast_decision",)
 CASES += ("stop_decision_sweep",)
 # Runs of frames that each last one receive word or two, each followed by good frames
 CASES += ("rx_one_word_runs",)
+# A frame to an idle egress behind a fast-path frame and a runt or cut frame of its ingress
+CASES += ("fastpath_after_runt",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
