@@ -46,9 +46,9 @@ module tg_rx_mac_chk
 );
 
   localparam int unsigned DRAIN_CYCLES = 5;
-  // Cycles from the write of a header to its read, at most. Ahead of a
-  // header there is at most the end beat of the frame before, written in the
-  // same cycle and read two cycles later with its verdict.
+  // Cycles from the write of a header to its read, at most. That is the wait
+  // behind an end beat written in the same cycle and its verdict, and a short
+  // frame that would leave more ahead of the next header is withdrawn.
   localparam int unsigned HEADER_WAIT_MAX = 3;
   localparam int unsigned HALF_LANES = LANES / 2;
 
