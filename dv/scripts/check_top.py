@@ -215,8 +215,8 @@ class FrameMatcher:
 
 def tail_taken(frame, speed, phase):
     """Cycle that counts for the fast path's idle rule: the strobe that takes /T/, or the next
-    one when /T/ is in lanes 13 to 15."""
-    position = frame.lane + 8 + len(frame.data)
+    one when /T/ is in lanes 13 to 15. A stomped frame has /E/ ahead of its /T/."""
+    position = frame.lane + 8 + len(frame.data) + int(frame.error)
     cycle = strobe_after(frame.cycle, position // 16, speed, phase)
     if position % 16 >= 13:
         cycle = strobe_after(cycle, 1, speed, phase)
