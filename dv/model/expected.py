@@ -7,7 +7,7 @@ from . import registers as reg
 from . import timebase as tb
 from . import speed
 from .learning import EVENT_FULL, EVENT_LEARNED, Ambiguous, decode_event
-from .stimulus import START_INSIDE
+from .stimulus import CONTROL_END, START_INSIDE
 from .switch import NEAR_REQUEST, Switch
 from .timekeeping import TimeKeeping
 
@@ -31,6 +31,9 @@ FORWARD_AFTER = 4
 # granted no sooner than four words before the end of the copy ahead, which a same-speed
 # fast-path copy reaches a few cycles before its last byte leaves.
 STOP_QUEUED_LEAD = 64
+# Cycles by which a frame whose /S/ ends the frame before it, or follows such a /S/ in the next
+# cycle, may be decided later than the table of decision cycles gives, by ingress speed
+LATE_AFTER_INSIDE = {tb.SPEED_10G: 1, tb.SPEED_25G: 4}
 
 
 class Expected:
@@ -86,6 +89,11 @@ class Expected:
         self.forward_changes = []
         if scenario.get("notes", {}).get("forward_either"):
             self.forward_changes = self.forward_writes(log)
+        # A case may hold the decisions of frames started inside a frame to the interface's
+        # allowance, which widens the cycles in which two requests for one egress may meet
+        self.late = {}
+        if scenario.get("notes", {}).get("late_after_inside"):
+            self.late = self.late_decisions(scenario, log)
         self.time = TimeKeeping(log)
         self.switch.learning.outcomes = self.reported_outcomes(log)
         self.replay(scenario, log)
@@ -582,17 +590,51 @@ class Expected:
                     result["speed_holds"] += 1
 
     def unfix_contended(self):
-        """Two frames that ask for one egress in nearly the same cycle may go either way."""
+        """Two frames that ask for one egress in nearly the same cycle may go either way. A frame
+        that may be decided late meets the frames that start up to that many cycles later too."""
         by_egress = {}
         for copy in self.copies:
             by_egress.setdefault(copy.egress, []).append(copy)
+        widest = NEAR_REQUEST + max(self.late.values(), default=0)
         for copies in by_egress.values():
             copies.sort(key=lambda copy: copy.sof_cycle)
-            for first, second in zip(copies, copies[1:]):
-                if second.sof_cycle - first.sof_cycle < NEAR_REQUEST and \
-                        first.frame_id != second.frame_id:
-                    first.fixed_cycle = None
-                    second.fixed_cycle = None
+            if not self.late:
+                for first, second in zip(copies, copies[1:]):
+                    if second.sof_cycle - first.sof_cycle < NEAR_REQUEST and \
+                            first.frame_id != second.frame_id:
+                        first.fixed_cycle = None
+                        second.fixed_cycle = None
+                continue
+            for index, first in enumerate(copies):
+                window = NEAR_REQUEST + self.late.get(first.frame_id, 0)
+                for second in copies[index + 1:]:
+                    if second.sof_cycle - first.sof_cycle >= widest:
+                        break
+                    if (second.sof_cycle - first.sof_cycle < window
+                            and first.frame_id != second.frame_id):
+                        first.fixed_cycle = None
+                        second.fixed_cycle = None
+
+    @staticmethod
+    def late_decisions(scenario, log):
+        """{frame: cycles} of the frames whose /S/ ends the frame before them, and of those whose
+        /S/ comes in the cycle after such a /S/, with the lateness their ingress speed allows."""
+        late = {}
+        inside = set()
+        before = {}
+        for frame in scenario["frames"]:
+            ident, port = frame["id"], frame["port"]
+            speed = scenario["pcs"][str(port)]["speed"]
+            previous = before.get(port)
+            before[port] = frame
+            if previous is None or ident not in log.rx or previous["id"] not in log.rx:
+                continue
+            if previous["code_error"] == START_INSIDE:
+                inside.add(ident)
+            elif previous["id"] not in inside or log.rx[ident][1] != log.rx[previous["id"]][1] + 1:
+                continue
+            late[ident] = LATE_AFTER_INSIDE[speed]
+        return late
 
     def frame(self, log, ident, sof, lane):
         record = self.frames[ident]
@@ -603,8 +645,9 @@ class Expected:
             return
         if self.cut_by_stop(record["port"], sof, eof):
             record = dict(record, code_error=0)
-        if record["code_error"] == START_INSIDE:
-            # A /S/ in place of /T/ is a code error at the frame's last byte
+        if record["code_error"] == START_INSIDE or record["code_error"] <= CONTROL_END:
+            # A /S/ or another control character in place of /T/ is a code error at the frame's
+            # last byte
             record = dict(record, code_error=len(record["data"]) // 2 - 1)
         window = [done for done, first, last in self.table_windows if first <= sof <= last]
         model = copying.deepcopy(self.switch) if window else None

@@ -13,6 +13,13 @@ START_INSIDE = -2
 # code_error of a frame that ends with /T/ and is followed by the next frame of its port in the
 # first lane 0 or 8 after that /T/, with a gap of 1 to 8 bytes whatever the deficit
 CLOSE_FOLLOW = -3
+# code_error of CONTROL_END - c: the frame ends after its data with the control character c in
+# place of /T/, and the next frame of its port follows as after CLOSE_FOLLOW
+CONTROL_END = -256
+
+
+def control_end(character):
+    return CONTROL_END - character
 
 
 class Stimulus:

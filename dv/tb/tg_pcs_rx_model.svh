@@ -9,6 +9,9 @@ class tg_pcs_rx_model;
   // A code_error of this value ends the frame with /T/ as usual and starts the next frame of
   // the queue in the first lane 0 or 8 after it, whatever the gap rule or its cycle says
   localparam int CLOSE_FOLLOW = -3;
+  // A code_error of CONTROL_END - c or below ends the frame after its data with the control
+  // character c in place of /T/, and starts the next frame of the queue as CLOSE_FOLLOW does
+  localparam int CONTROL_END = -256;
 
   int port;
   int speed;
@@ -70,6 +73,9 @@ class tg_pcs_rx_model;
       end else begin
         value = current.data[index];
       end
+    end else if (current.code_error <= CONTROL_END) begin
+      value   = 8'(CONTROL_END - current.code_error);
+      control = 1'b1;
     end else begin
       value   = XGMII_TERM;
       control = 1'b1;
@@ -118,7 +124,7 @@ class tg_pcs_rx_model;
           gap        = 0;
         end else if (position == PREAMBLE_BYTES + current.data.size() + 1) begin
           $fdisplay(log_fd, "rxend %0d %0d", current.id, cycle);
-          start_next = current.code_error == CLOSE_FOLLOW;
+          start_next = current.code_error == CLOSE_FOLLOW || current.code_error <= CONTROL_END;
           current = null;
           gap = 1;
         end
