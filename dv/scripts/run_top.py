@@ -134,6 +134,8 @@ CASES += ("reset_release_cycle",)
 CASES += ("stop_after_fast_decision",)
 # Ingress stops across the decision of each frame shape, at both speeds and in both modes
 CASES += ("stop_decision_sweep",)
+# Good frames among storms of frames that last one or two receive words, at the shortest gaps
+CASES += ("short_frame_storm",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
