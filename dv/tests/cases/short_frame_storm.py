@@ -73,7 +73,6 @@ class Plan:
         self.tag = 0
         self.serial = {port: 0 for port in ports}
         self.kinds = {}
-        self.storms = []
 
     def note(self, ident, kind, **fields):
         self.kinds[str(ident)] = dict(fields, kind=kind)
@@ -159,7 +158,7 @@ class Burst:
         elif self.lane == 0 and least == 1 and rng.random() < 0.6:
             length = rng.randrange(1, 8)
         else:
-            length = rng.randrange(max(least, 1), 24 if self.lane == 0 else 16)
+            length = rng.randrange(least, 24 if self.lane == 0 else 16)
         data, egress = self.plan.storm_bytes(self.ingress, length)
         if kind == "runt" and length > 4 and rng.random() < 0.4:
             data = eth.with_fcs(data[:-4])
@@ -183,7 +182,6 @@ class Burst:
                 self.bad_fcs()
                 continue
             self.short(same or rng.choice(("runt", "cut", "control")))
-        return count
 
     def close(self):
         """The last frame ends with /T/ and leaves the next burst to the gap rule."""
@@ -249,7 +247,6 @@ def build(seed, ports=PORTS):
         traffic(plan, ingress)
     stimulus.read_counters(range(ports + 1), reg.COUNTERS, cycle=TRAFFIC_END + COUNTER_WAIT)
     stimulus.notes["kinds"] = plan.kinds
-    stimulus.notes["cut"] = plan.cut
     stimulus.notes["max_cycles"] = TRAFFIC_END + COUNTER_WAIT + 20_000
     return stimulus
 
