@@ -590,7 +590,8 @@ class Expected:
                     result["speed_holds"] += 1
 
     def unfix_contended(self):
-        """Two frames that ask for one egress in nearly the same cycle may go either way. A frame
+        """Two frames that ask for one egress in nearly the same cycle may go either way, so a
+        bad frame's fast-path copy among them may have been queued instead and dropped. A frame
         that may be decided late meets the frames that start up to that many cycles later too."""
         by_egress = {}
         for copy in self.copies:
@@ -602,8 +603,8 @@ class Expected:
                 for first, second in zip(copies, copies[1:]):
                     if second.sof_cycle - first.sof_cycle < NEAR_REQUEST and \
                             first.frame_id != second.frame_id:
-                        first.fixed_cycle = None
-                        second.fixed_cycle = None
+                        self.unfix_met(first)
+                        self.unfix_met(second)
                 continue
             for index, first in enumerate(copies):
                 window = NEAR_REQUEST + self.late.get(first.frame_id, 0)
@@ -612,8 +613,14 @@ class Expected:
                         break
                     if (second.sof_cycle - first.sof_cycle < window
                             and first.frame_id != second.frame_id):
-                        first.fixed_cycle = None
-                        second.fixed_cycle = None
+                        self.unfix_met(first)
+                        self.unfix_met(second)
+
+    @staticmethod
+    def unfix_met(copy):
+        copy.fixed_cycle = None
+        if copy.fast and copy.bad and copy.stomp:
+            copy.must = False
 
     @staticmethod
     def late_decisions(scenario, log):
@@ -649,6 +656,8 @@ class Expected:
             # A /S/ or another control character in place of /T/ is a code error at the frame's
             # last byte
             record = dict(record, code_error=len(record["data"]) // 2 - 1)
+        if ident in self.late:
+            record = dict(record, late_decision=self.late[ident])
         window = [done for done, first, last in self.table_windows if first <= sof <= last]
         model = copying.deepcopy(self.switch) if window else None
         straddled = [(old, new) for done, old, new in self.forward_changes

@@ -626,7 +626,8 @@ class Switch:
                 word = ((8 if lane8 else 0) + 8 + record["code_error"]) // 16
                 end = min(end, tb.strobe_after(sof, word, in_speed,
                                                self.rx_phase.get(ingress, 0)))
-            verdict_early = end < decided
+            # A frame that may be decided late may also end bad before its decision
+            verdict_early = end < decided + record.get("late_decision", 0)
 
         for egress in range(self.num_ports):
             in_final = (final_map >> egress) & 1

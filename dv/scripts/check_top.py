@@ -244,6 +244,26 @@ def unfix_busy_on_wire(expected, matcher, scenario):
             copy.fixed_cycle = None
             copy.busy_on_wire = True
 
+    # A bad frame's fast-path copy whose egress the wire shows busy at the latest decision
+    # cycle its frame may have was read from the buffer instead, and may be dropped there once
+    # the frame proves bad
+    late = getattr(expected, "late", {})
+    for name in ("missing", "skipped"):
+        kept = []
+        for copy in getattr(matcher, name):
+            decided = getattr(copy, "fast_decided", None) or getattr(copy, "decided", None)
+            if not (copy.fast and copy.bad and copy.stomp) or decided is None:
+                kept.append(copy)
+                continue
+            latest = (decided + (copy.ingress_speed == tb.SPEED_10G)
+                      + late.get(copy.frame_id, 0))
+            if any(other < decided and tail > latest - 2 and ident != copy.frame_id
+                   for other, tail, ident in tails.get(copy.egress, ())):
+                matcher.dropped.append(copy)
+            else:
+                kept.append(copy)
+        setattr(matcher, name, kept)
+
 
 def check_frames(tally, expected, log, scenario):
     matcher = FrameMatcher(expected, log)

@@ -43,10 +43,10 @@ GOOD_SIZES = (64, 301)
 BAD_FCS_SIZES = (64, 101)
 STORM_CHANCE = 0.85
 BAD_FCS_CHANCE = 0.08
-# Bytes a storm frame needs to carry a learned station's address, a serial and two more
-# bytes ahead of the four that count as its FCS, so that no two of an ingress's copies match
-ADDRESSED_BYTES = 12
-SERIAL_AT = 6
+# Bytes a storm frame needs to carry a learned station's address and a three-byte serial ahead
+# of the four that count as its FCS. The checker pairs a stomped capture of a code error with a
+# copy whose bytes differ in one place at most, so any two serials differ in two of their bytes.
+ADDRESSED_BYTES = 13
 
 
 class Plan:
@@ -71,7 +71,7 @@ class Plan:
                 members = rng.sample(ports, rng.randrange(2, 5))
                 self.groups[(vid, group)] = sum(1 << port for port in members)
         self.tag = 0
-        self.serial = {port: 0 for port in ports}
+        self.serial = 0
         self.kinds = {}
 
     def note(self, ident, kind, **fields):
@@ -105,11 +105,9 @@ class Plan:
         rng = self.rng
         if length >= ADDRESSED_BYTES and rng.random() < 0.85:
             egress = rng.choice([port for port in range(PORTS) if port != ingress])
-            serial = self.serial[ingress]
-            self.serial[ingress] += 1
-            # Two serials of an ingress less than 256 apart differ in both bytes
-            head = packets.mac_bytes(station(egress)) + bytes([serial & 0xFF,
-                                                               (3 * serial + 1) & 0xFF])
+            low, high = self.serial & 0xFF, (self.serial >> 8) & 0xFF
+            self.serial += 1
+            head = packets.mac_bytes(station(egress)) + bytes([low, high, (low + high) & 0xFF])
             return head + rng.randbytes(length - len(head)), egress
         first = rng.choice([value for value in range(0x0A, 0xFF, 2)
                             if value not in (0x02, 0x06)])
