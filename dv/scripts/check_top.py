@@ -215,8 +215,8 @@ class FrameMatcher:
 
 def tail_taken(frame, speed, phase):
     """Cycle that counts for the fast path's idle rule: the strobe that takes /T/, or the next
-    one when /T/ is in lanes 13 to 15."""
-    position = frame.lane + 8 + len(frame.data)
+    one when /T/ is in lanes 13 to 15. A stomped frame has /E/ ahead of its /T/."""
+    position = frame.lane + 8 + len(frame.data) + int(frame.error)
     cycle = strobe_after(frame.cycle, position // 16, speed, phase)
     if position % 16 >= 13:
         cycle = strobe_after(cycle, 1, speed, phase)
@@ -243,6 +243,26 @@ def unfix_busy_on_wire(expected, matcher, scenario):
                for other, tail, ident in tails.get(copy.egress, ())):
             copy.fixed_cycle = None
             copy.busy_on_wire = True
+
+    # A bad frame's fast-path copy whose egress the wire shows busy at the latest decision
+    # cycle its frame may have was read from the buffer instead, and may be dropped there once
+    # the frame proves bad
+    late = getattr(expected, "late", {})
+    for name in ("missing", "skipped"):
+        kept = []
+        for copy in getattr(matcher, name):
+            decided = getattr(copy, "fast_decided", None) or getattr(copy, "decided", None)
+            if not (copy.fast and copy.bad and copy.stomp) or decided is None:
+                kept.append(copy)
+                continue
+            latest = (decided + (copy.ingress_speed == tb.SPEED_10G)
+                      + late.get(copy.frame_id, 0))
+            if any(other < decided and tail > latest - 2 and ident != copy.frame_id
+                   for other, tail, ident in tails.get(copy.egress, ())):
+                matcher.dropped.append(copy)
+            else:
+                kept.append(copy)
+        setattr(matcher, name, kept)
 
 
 def check_frames(tally, expected, log, scenario):

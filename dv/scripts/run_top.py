@@ -138,6 +138,8 @@ CASES += ("stop_decision_sweep",)
 CASES += ("rx_one_word_runs",)
 # A frame to an idle egress behind a fast-path frame and a runt or cut frame of its ingress
 CASES += ("fastpath_after_runt",)
+# Good frames among storms of frames that last one or two receive words, at the shortest gaps
+CASES += ("short_frame_storm",)
 
 
 # Build size and measured seconds of each case, which set the order in which make
