@@ -1390,6 +1390,39 @@ the bound checkers, which fired on legal input. Row 75 extends the fix of row
        ``stop_decision_sweep`` (stops from ``D - 2`` to ``D + 4`` for every
        frame shape at both speeds and modes), buffer manager unit test (the
        late enqueue with and without copies ahead)
+   * - 86
+     - At 25G a run of frames that each last one receive word (runts closed
+       by /T/ with /S/ in every valid word, or frames cut by the next /S/)
+       put two beats a word, about 1.2 a cycle, into the receive MAC's output
+       queue, which gives one a cycle. After about six such frames the MAC
+       refused a /S/ for want of room and dropped that frame uncounted, good
+       ones too, and a good frame behind such a run had its header leave
+       the queue five cycles late, was still granted the fast path for
+       cycle 15 and ran dry, so its copy left empty and stomped.
+     - high
+     - Fixed. A lane-0 frame that ends in its start word puts no beat into
+       the queue, and a frame that ends with at most two data beats while
+       its header still waits behind another entry is withdrawn, its entries
+       skipped by the read pointer at no cost. Both are runts or code errors
+       and keep their counts. No /S/ is refused, and a header leaves within
+       three cycles of its word.
+     - receive MAC unit test (the reported patterns and random runs at both
+       speeds), top-level cases ``rx_one_word_runs`` and
+       ``short_frame_storm``
+   * - 87
+     - A port's two bypass units took headers in turn, so when the frame two
+       before had taken the fast path and was still sending, and the frame
+       between was a runt or a cut frame, the next frame found its unit
+       busy and was read from the buffer although its egress was idle.
+     - medium
+     - Fixed. A header takes the unit that the current frame does not hold
+       when it is free, and otherwise the current frame's unit unless that
+       frame asks for the fast path in the same cycle. Such a current frame
+       has ended bad before its decision. A frame whose unit is taken keeps
+       no unit, and its final decision reaches none.
+     - buffer manager unit test (a frame behind a runt and a fast-path frame
+       two before it, at both speeds), top-level cases
+       ``fastpath_after_runt`` and ``short_frame_storm``
 
 The budgets recomputed in the same pass held: the 10G /S/ bound (the
 first strobe at or after cycle 12 falls by cycle 16), the PTP look-ahead with a

@@ -301,9 +301,9 @@ FCS that applies. The drops of its forwarding decision (``CNT_DROP_VLAN``,
 also for a frame that later proves bad.
 
 A frame that has ended bad before its final decision may be decided up to 1
-cycle later than `Fast path`_ gives at 25G and 2 cycles later at 10G, may have
-its copies dropped or sent stomped, and the drops of its decision may go
-uncounted.
+cycle later than `Fast path`_ gives at 25G and 2 cycles later at 10G, or not at
+all, may have its copies dropped or sent stomped, and the drops of its decision
+may go uncounted.
 
 A /S/ inside a frame ends that frame with a code error and starts a new one,
 which is received, stamped and counted as a frame that starts after a gap. It
@@ -503,7 +503,8 @@ valid is high, ``D`` is:
      - 7 to 9
    * - 25G
      - ``V3 + 3``, and at least 8 when /S/ is in lane 8 of the word of the
-       ingress's previous /T/
+       ingress's previous /T/, unless the frame that /T/ ends is shorter
+       than 32 bytes, when it may stay ``V3 + 3``
      - 7 or 8
 
 Ports ``2k`` and ``2k + 1`` share a table copy, which takes the first-word
