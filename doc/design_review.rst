@@ -1415,11 +1415,12 @@ the bound checkers, which fired on legal input. Row 75 extends the fix of row
        between was a runt or a cut frame, the next frame found its unit
        busy and was read from the buffer although its egress was idle.
      - medium
-     - Fixed. A header takes the unit that the current frame does not hold
-       when it is free, and otherwise the current frame's unit unless that
-       frame asks for the fast path in the same cycle. Such a current frame
-       has ended bad before its decision. A frame whose unit is taken keeps
-       no unit, and its final decision reaches none.
+     - Fixed. A unit is free when idle, collecting, or draining its decided
+       end beat. A header takes the free unit that the current frame does
+       not hold, and otherwise the current frame's unit unless that frame
+       asks for the fast path in the same cycle. The frame that loses its
+       unit has then been decided without the fast path or has ended bad
+       before its decision, and its final decision reaches no unit.
      - buffer manager unit test (a frame behind a runt and a fast-path frame
        two before it, at both speeds), top-level cases
        ``fastpath_after_runt`` and ``short_frame_storm``
