@@ -35,6 +35,9 @@ module tg_rx_mac_chk
     input logic [QUEUE_DEPTH-1:0] queue_pending,
     input logic dec_crc_valid,
     input logic dec_crc_last,
+    input logic dec_crc_runt,
+    input logic dec_crc_code_err,
+    input logic dec_crc_oversize,
     input logic crc_op_valid,
     input logic crc_op_last,
     input logic crc_op_restart,
@@ -166,6 +169,11 @@ module tg_rx_mac_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_withdraw |-> (queue_write[0] && !queue_wbeat[0].hdr && dec_crc_valid && dec_crc_last));
 
+  // Only a bad frame may stay out of the queue or leave it
+  a_withdraw_bad :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_withdraw || end_unqueued) |-> (dec_crc_runt || dec_crc_code_err || dec_crc_oversize));
+
   // A verdict lands on a held eop beat, never on a free slot that the queue loads
   a_queue_patch_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -266,6 +274,9 @@ bind tg_rx_mac tg_rx_mac_chk #(
     .queue_pending(u_out_queue.pending_q),
     .dec_crc_valid(dec_crc_valid),
     .dec_crc_last(dec_crc_last),
+    .dec_crc_runt(dec_crc_runt),
+    .dec_crc_code_err(dec_crc_code_err),
+    .dec_crc_oversize(dec_crc_oversize),
     .crc_op_valid(u_fcs_check.op_valid_q),
     .crc_op_last(u_fcs_check.op_last_q),
     .crc_op_restart(u_fcs_check.op_restart_q),
